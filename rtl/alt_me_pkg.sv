@@ -151,7 +151,7 @@ package alt_me_pkg;
     logic [CtuIndexWidth-1:0] ctu_x;
     logic [CtuIndexWidth-1:0] ctu_y;
     size_mask_t sizes;
-    me_block_map_t inside;
+    me_block_map_t in_picture;
     me_block_map_t search;
   } me_part_job_t;
 
@@ -259,6 +259,27 @@ package alt_me_pkg;
     logic [2:0] pu_x8;
     pu_size_e size;
   } me_result_pu_t;
+
+  // engines 0..3 take the 8x8 quadrants, 4..5 the 16x16 halves, 6 and 7 the whole ctu
+  function automatic int unsigned engine_size_code(input int unsigned engine);
+    return engine < 4 ? 0 : engine < 6 ? 1 : engine - 4;
+  endfunction
+
+  function automatic int unsigned engine_pu_size(input int unsigned engine);
+    return 8 << engine_size_code(engine);
+  endfunction
+
+  function automatic int unsigned engine_part(input int unsigned engine);
+    return engine < 4 ? engine : engine < 6 ? engine - 4 : 0;
+  endfunction
+
+  function automatic logic [Engines-1:0] engines_present(input size_mask_t sizes);
+    logic [Engines-1:0] present;
+    for (int unsigned engine = 0; engine < Engines; engine++) begin
+      present[engine] = sizes[engine_size_code(engine)];
+    end
+    return present;
+  endfunction
 
   // tie order: cost, then |x|+|y|, then y, then x
   function automatic logic better(input logic [CostWidth-1:0] cost_a,
