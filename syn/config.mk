@@ -1,0 +1,32 @@
+export PLATFORM = asap7
+export DESIGN_NAME ?= alt_me_top
+export DESIGN_NICKNAME ?= alt_me
+
+LAYOUT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+
+export VERILOG_FILES ?= $(sort $(shell find $(LAYOUT_DIR)/../rtl -name '*.sv'))
+export SDC_FILE = $(LAYOUT_DIR)/alt_me.sdc
+
+# memory macros that the ram wrappers can place
+MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 \
+	fakeram_512x8 fakeram7_256x32 fakeram7_128x64 fakeram_256x64 \
+	fakeram_256x128 fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+# slow and fast corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan and placement
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 2 2
+
+# the fake memories have no layout
+export GDS_ALLOW_EMPTY = fake.*
+
+# reset timing starts once placement has buffered the reset nets
+export PRE_CTS_TCL = $(LAYOUT_DIR)/time_resets.tcl
