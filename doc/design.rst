@@ -65,7 +65,7 @@ their clocks.
 
 For example, at ``H = 2160`` the CTU at ``Y = 2112`` has 48 rows. With sizes
 32 and 64 enabled the 64x64 block crosses, the upper two 32x32 blocks are
-inside and searched, the lower two cross, and the eight 16x16 blocks in rows
+inside and searched, the lower two cross, and the four 16x16 blocks in rows
 32 to 47 are forced. The upper 32x32 blocks are never split, because no
 enabled size is smaller than 32.
 
@@ -215,7 +215,9 @@ count and an evaluated count.
    is evaluated. If some evaluated point is better than the best, the best
    becomes the best of them and the expansion is a *hit*, otherwise a *miss*.
 3. The iteration ends after three misses in a row, after E5, or when the cap
-   is reached.
+   is reached. Hits and misses compare with the running best, which an
+   earlier expansion of the same iteration may have moved, and the count of
+   misses starts again at zero with every iteration.
 4. When the cap is reached the search ends. Otherwise, when the best moved
    during the iteration (it is not ``c``), a new iteration starts around the
    best. Otherwise the search ends.

@@ -90,4 +90,16 @@ BlockMaps block_maps(int width, int height, int ctu_x, int ctu_y, unsigned sizes
 // whole ctu; built restricts the sizes searched to those the hardware has
 CtuResult run_ctu(const Plane& cur, const Plane& ref, const Descriptor& d, unsigned built = 0xF);
 
+// picture registers as a push copies them
+struct Picture {
+  uint64_t ref_base = 0;
+  uint64_t cur_base = 0;
+  uint32_t pitch = 0;  // bytes
+  int width = 0;
+  int height = 0;
+};
+
+// descriptor rules of the job unit; mode.sizes is the resolved mask
+bool descriptor_valid(const Picture& picture, const Descriptor& d);
+
 }  // namespace altme
