@@ -90,7 +90,12 @@ window column ``x`` of a CTU maps to slot column
 ``c`` returns columns ``c`` to ``c + m - 1``, wrapping at 288.
 
 Rows and stripes outside the picture are written with padded samples as
-``ref`` above defines them, so readers never see the picture edge.
+``ref`` above defines them, so readers never see the picture edge. A padded
+stripe costs no memory traffic. The fetcher fills it from the edge samples it
+kept when it wrote stripe 0 or the last stripe of the same window rows, so the
+job unit issues a padded stripe only after that edge stripe, with no window
+stripe of other rows in between. A reload therefore fetches the stripes inside
+the picture first, in ascending order, and the padded ones after them.
 
 Window continuation
 ~~~~~~~~~~~~~~~~~~~
