@@ -267,7 +267,10 @@ H.265 (8.5.3.3.3.1) and the default weighted sample prediction for one list
 
 for the sample at ``(X + px0 + x + xi, Y + py0 + y + yi)`` of a PU at
 ``(px0, py0)``. The integer position returns the reference samples unchanged.
-Intermediate values fit in 16 signed bits at both bit depths.
+The horizontal intermediate ``h`` fits in 16 signed bits at both bit
+depths. The second-stage value ``a`` does not, and reaches 33,247 at 10 bits
+when both fractions are half-sample, so it is kept at full width until the
+final rounding.
 
 Distortion
 ~~~~~~~~~~

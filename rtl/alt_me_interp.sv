@@ -1,0 +1,351 @@
+module alt_me_interp
+  import alt_me_pkg::*;
+  import alt_me_fme_pkg::*;
+#(
+    parameter  int unsigned N      = 16,
+    localparam int unsigned Phases = fme_phases(N)
+) (
+    input logic clk,
+    input logic rst_n,
+    output logic interp_busy,
+    input logic eng_fme_job_valid,
+    input me_fme_job_t eng_fme_job,
+    output logic fme_eng_job_ready,
+    input logic eng_fme_block_valid,
+    input logic [2:0] eng_fme_block_beat,
+    input logic [WinBanks-1:0][(N+8)*SampleWidth-1:0] eng_fme_block_rows,
+    output logic interp_cost_job_valid,
+    output me_fme_job_t interp_cost_job,
+    output logic interp_cost_job_parity,
+    input logic cost_interp_job_ready,
+    output logic interp_cost_row_valid,
+    output me_fme_row_t interp_cost_row,
+    output logic [Phases-1:0][FracSteps-1:0][N-1:0][SampleWidth-1:0] interp_cost_pred
+);
+
+  localparam int unsigned Rows = N + 8;
+  localparam int unsigned RowWidth = $clog2(Rows);
+  localparam int unsigned CountWidth = $clog2(Rows + 1);
+  localparam int unsigned Beats = (Rows + WinBanks - 1) / WinBanks;
+  localparam int unsigned BeatWidth = $clog2(Beats + 1);
+  localparam int unsigned RawAddrWidth = Beats > 1 ? $clog2(Beats) : 1;
+  localparam int unsigned BankBits = $clog2(WinBanks);
+  localparam int unsigned HorzBanks = FilterTaps;
+  localparam int unsigned HorzBankBits = $clog2(HorzBanks);
+  localparam int unsigned HorzDepth = Rows / HorzBanks;
+  localparam int unsigned HorzAddrWidth = HorzDepth > 1 ? $clog2(HorzDepth) : 1;
+  localparam int unsigned FracRowWidth = FracKinds * (N + 1) * HorzWidth;
+  localparam int unsigned HorzRowWidth = FracRowWidth + N * SampleWidth;
+  localparam int unsigned Passes = fme_passes(N);
+  localparam int unsigned PassWidth = $clog2(Passes);
+  localparam int unsigned PuRowWidth = $clog2(N);
+  // the stream starts once nine intermediate rows are written and every beat is in. from then on
+  // the horizontal pass writes a row each cycle and stays ahead of the stream's lowest tap.
+  localparam int unsigned StreamLead = 9;
+
+  typedef enum logic [1:0] {
+    InterpIdle   = 2'd0,
+    InterpFilter = 2'd1,
+    InterpStream = 2'd2
+  } interp_state_e;
+
+  // stream control through the tap registers
+  typedef struct packed {
+    logic bitdepth10;
+    vert_mode_e [MaxPhases-1:0] phase_mode;
+    me_fme_row_t header;
+  } stream_tag_t;
+
+  typedef logic [FracKinds-1:0][N:0][HorzWidth-1:0] frac_row_t;
+  typedef logic [N-1:0][SampleWidth-1:0] whole_row_t;
+
+  interp_state_e state_q;
+  interp_state_e state_next;
+  logic job_ready_q;
+  logic job_accept;
+  logic bitdepth10_q;
+  logic parity_q;
+  logic [Beats-1:0] beat_seen_q;
+  logic [Beats:0] beat_ready;
+  logic [Beats-1:0] beat_arrival;
+  logic beats_complete;
+
+  // raw block rows
+  logic [WinBanks-1:0] raw_wr_en;
+  logic [WinBanks-1:0][Rows*SampleWidth-1:0] raw_rd_data;
+  logic [CountWidth-1:0] horz_issue_row_q;
+  logic horz_issue;
+  logic horz_read_valid_q;
+  logic [RowWidth-1:0] horz_read_row_q;
+  logic [BankBits-1:0] horz_read_bank_q;
+  logic [Rows-1:0][SampleWidth-1:0] horz_read_samples;
+
+  // intermediate rows
+  logic horz_out_valid;
+  logic [RowWidth-1:0] horz_out_row;
+  frac_row_t horz_out_frac;
+  whole_row_t horz_out_whole;
+  logic horz_busy;
+  logic [CountWidth-1:0] horz_written_q;
+  logic [HorzBanks-1:0][HorzRowWidth-1:0] vert_rd_data;
+  logic [HorzBanks-1:0][HorzAddrWidth-1:0] vert_rd_addr;
+
+  // stream
+  logic [PassWidth-1:0] stream_pass_q;
+  logic [PuRowWidth-1:0] stream_row_q;
+  logic stream_issue;
+  logic stream_last;
+  me_fme_pass_t stream_info;
+  logic [RowWidth-1:0] stream_window_row;
+  stream_tag_t stream_tag_s0;
+  logic stream_valid_s1;
+  logic [HorzBankBits-1:0] window_bank_s1;
+  logic reversed_s1;
+  stream_tag_t stream_tag_s1;
+  logic stream_valid_s2;
+  stream_tag_t stream_tag_s2;
+  frac_row_t [FilterTaps-1:0] taps_frac_s1;
+  whole_row_t [FilterTaps-1:0] taps_whole_s1;
+  frac_row_t [FilterTaps-1:0] taps_frac_s2;
+  whole_row_t [FilterTaps-1:0] taps_whole_s2;
+  logic [Phases-1:0] vert_head_valid;
+  logic [Phases-1:0] vert_out_valid;
+  me_fme_row_t vert_head_tag;
+
+  assign job_accept = eng_fme_job_valid && fme_eng_job_ready;
+  assign fme_eng_job_ready = job_ready_q && cost_interp_job_ready;
+
+  // job and state
+  always_comb begin
+    state_next = state_q;
+    case (state_q)
+      InterpIdle: if (job_accept) state_next = InterpFilter;
+      InterpFilter:
+      if (beats_complete && horz_written_q >= CountWidth'(StreamLead)) state_next = InterpStream;
+      InterpStream: if (stream_last) state_next = InterpIdle;
+      default: state_next = InterpIdle;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= InterpIdle;
+      job_ready_q <= 1'b0;
+      parity_q <= 1'b0;
+      interp_cost_job_valid <= 1'b0;
+    end else begin
+      state_q <= state_next;
+      job_ready_q <= state_next == InterpIdle;
+      interp_cost_job_valid <= job_accept;
+      if (job_accept) parity_q <= !parity_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_accept) begin
+      bitdepth10_q <= eng_fme_job.bitdepth10;
+      interp_cost_job <= eng_fme_job;
+      interp_cost_job_parity <= !parity_q;
+    end
+  end
+
+  // block beats, in any order from the cycle of the job on
+  for (genvar beat = 0; beat < Beats; beat++) begin : g_beat
+    assign beat_arrival[beat] = eng_fme_block_valid && eng_fme_block_beat == 3'(beat);
+  end
+
+  assign beats_complete = &beat_seen_q;
+  assign beat_ready = {1'b0, beat_seen_q};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_seen_q <= '0;
+    end else if (job_accept) begin
+      beat_seen_q <= beat_arrival;
+    end else if (eng_fme_block_valid) begin
+      beat_seen_q <= beat_seen_q | beat_arrival;
+    end
+  end
+
+  for (genvar bank = 0; bank < WinBanks; bank++) begin : g_raw
+    assign raw_wr_en[bank] = eng_fme_block_valid &&
+        {eng_fme_block_beat, BankBits'(bank)} < (3 + BankBits)'(Rows);
+
+    alt_ram_1r1w #(
+        .WIDTH(Rows * SampleWidth),
+        .DEPTH(Beats)
+    ) u_raw (
+        .clk    (clk),
+        .wr_en  (raw_wr_en[bank]),
+        .wr_addr(eng_fme_block_beat[RawAddrWidth-1:0]),
+        .wr_data(eng_fme_block_rows[bank]),
+        .rd_en  (horz_issue && horz_issue_row_q[BankBits-1:0] == BankBits'(bank)),
+        .rd_addr(RawAddrWidth'(horz_issue_row_q >> BankBits)),
+        .rd_data(raw_rd_data[bank])
+    );
+  end
+
+  // horizontal pass, one row a cycle once its beat is in
+  assign horz_issue = state_q != InterpIdle && horz_issue_row_q < CountWidth'(Rows) &&
+      beat_ready[BeatWidth'(horz_issue_row_q>>BankBits)];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      horz_issue_row_q <= '0;
+      horz_read_valid_q <= 1'b0;
+      horz_written_q <= '0;
+    end else begin
+      if (job_accept) horz_issue_row_q <= '0;
+      else if (horz_issue) horz_issue_row_q <= horz_issue_row_q + 1'b1;
+      horz_read_valid_q <= horz_issue;
+      if (job_accept) horz_written_q <= '0;
+      else if (horz_out_valid) horz_written_q <= horz_written_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (horz_issue) begin
+      horz_read_row_q  <= horz_issue_row_q[RowWidth-1:0];
+      horz_read_bank_q <= horz_issue_row_q[BankBits-1:0];
+    end
+  end
+
+  assign horz_read_samples = raw_rd_data[horz_read_bank_q];
+
+  alt_me_interp_horz #(
+      .N(N)
+  ) u_horz (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (horz_read_valid_q),
+      .in_bitdepth10(bitdepth10_q),
+      .in_row       (horz_read_row_q),
+      .in_samples   (horz_read_samples),
+      .out_valid    (horz_out_valid),
+      .out_row      (horz_out_row),
+      .out_frac     (horz_out_frac),
+      .out_whole    (horz_out_whole),
+      .busy         (horz_busy)
+  );
+
+  // intermediate buffer, bank b holds the rows with r mod 8 = b so that any eight
+  // consecutive rows come out in one cycle
+  for (genvar bank = 0; bank < HorzBanks; bank++) begin : g_horz
+    logic [RowWidth-1:0] row;
+
+    assign row = stream_window_row + RowWidth'(3'(bank - stream_window_row[HorzBankBits-1:0]));
+    assign vert_rd_addr[bank] = HorzAddrWidth'(row >> HorzBankBits);
+
+    alt_ram_1r1w #(
+        .WIDTH(HorzRowWidth),
+        .DEPTH(HorzDepth)
+    ) u_buffer (
+        .clk    (clk),
+        .wr_en  (horz_out_valid && horz_out_row[HorzBankBits-1:0] == HorzBankBits'(bank)),
+        .wr_addr(HorzAddrWidth'(horz_out_row >> HorzBankBits)),
+        .wr_data({horz_out_frac, horz_out_whole}),
+        .rd_en  (stream_issue),
+        .rd_addr(vert_rd_addr[bank]),
+        .rd_data(vert_rd_data[bank])
+    );
+  end
+
+  // vertical stream, one pu row of one pass a cycle
+  assign stream_issue = state_q == InterpStream;
+  assign stream_last = stream_issue && stream_pass_q == PassWidth'(Passes - 1) &&
+      stream_row_q == PuRowWidth'(N - 1);
+  assign stream_info = fme_pass(N, 32'(stream_pass_q));
+  assign stream_window_row = RowWidth'(stream_row_q) + RowWidth'(stream_info.lower);
+
+  always_comb begin
+    stream_tag_s0 = '0;
+    stream_tag_s0.bitdepth10 = bitdepth10_q;
+    stream_tag_s0.phase_mode = stream_info.phase_mode;
+    stream_tag_s0.header.parity = parity_q;
+    stream_tag_s0.header.last_pass = stream_pass_q == PassWidth'(Passes - 1);
+    stream_tag_s0.header.row[PuRowWidth-1:0] = stream_row_q;
+    stream_tag_s0.header.phase_valid = stream_info.phase_valid;
+    stream_tag_s0.header.phase_fy = stream_info.phase_fy;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stream_pass_q <= '0;
+      stream_row_q <= '0;
+      stream_valid_s1 <= 1'b0;
+      stream_valid_s2 <= 1'b0;
+    end else begin
+      if (stream_issue) begin
+        stream_row_q <= stream_row_q + 1'b1;
+        if (stream_row_q == PuRowWidth'(N - 1)) begin
+          stream_pass_q <= stream_last ? '0 : stream_pass_q + 1'b1;
+        end
+      end
+      stream_valid_s1 <= stream_issue;
+      stream_valid_s2 <= stream_valid_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stream_issue) begin
+      stream_tag_s1 <= stream_tag_s0;
+      window_bank_s1 <= stream_window_row[HorzBankBits-1:0];
+      reversed_s1 <= stream_info.reversed;
+    end
+    if (stream_valid_s1) stream_tag_s2 <= stream_tag_s1;
+  end
+
+  // window taps, reversed taps turn f1 into f3
+  always_comb begin
+    for (int tap = 0; tap < FilterTaps; tap++) begin
+      logic [HorzBankBits-1:0] bank;
+      if (reversed_s1) bank = window_bank_s1 + HorzBankBits'(7 - tap);
+      else bank = window_bank_s1 + HorzBankBits'(tap);
+      {taps_frac_s1[tap], taps_whole_s1[tap]} = vert_rd_data[bank];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stream_valid_s1) begin
+      taps_frac_s2  <= taps_frac_s1;
+      taps_whole_s2 <= taps_whole_s1;
+    end
+  end
+
+  for (genvar phase = 0; phase < Phases; phase++) begin : g_phase
+    me_fme_row_t head_tag;
+
+    if (phase == 0) begin : g_lead
+      assign vert_head_tag = head_tag;
+    end else begin : g_follow
+      me_fme_row_t head_tag_unused;
+      assign head_tag_unused = head_tag;
+    end
+
+    alt_me_interp_vert #(
+        .N        (N),
+        .TAG_WIDTH($bits(me_fme_row_t))
+    ) u_vert (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .in_valid     (stream_valid_s2),
+        .in_tag       (stream_tag_s2.header),
+        .in_mode      (stream_tag_s2.phase_mode[phase]),
+        .in_bitdepth10(stream_tag_s2.bitdepth10),
+        .in_frac      (taps_frac_s2),
+        .in_whole     (taps_whole_s2),
+        .head_valid   (vert_head_valid[phase]),
+        .head_tag     (head_tag),
+        .out_valid    (vert_out_valid[phase]),
+        .out_pred     (interp_cost_pred[phase])
+    );
+  end
+
+  assign interp_cost_row_valid = vert_head_valid[0];
+  assign interp_cost_row = vert_head_tag;
+
+  assign interp_busy = state_q != InterpIdle || interp_cost_job_valid || horz_read_valid_q ||
+      horz_busy || stream_valid_s1 || stream_valid_s2 || (|vert_head_valid) ||
+      (|vert_out_valid);
+
+endmodule
