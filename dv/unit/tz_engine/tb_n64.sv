@@ -1,0 +1,5 @@
+module tb_n64;
+
+  tb #(.N(64)) u_tb ();
+
+endmodule
