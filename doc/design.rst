@@ -322,8 +322,10 @@ PU of the CTU, chosen or not.
 Read errors
 -----------
 
-A window slot or current-block half written by a fetch that got an error
-response on any beat is poisoned until it is written again without error.
+A window slot written by a fetch that got an error response on any beat is
+poisoned until it is written again without error. A current-block half is
+poisoned when any of the stripes that its CTU fetched into it got an error
+response.
 A CTU gets the read-error flag when any of its 14 window slots or its current
 half is poisoned when its last fetch command completes. Its PU records are
 still sent and still bit-exact with the model run on the data as the memory
