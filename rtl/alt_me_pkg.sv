@@ -102,9 +102,9 @@ package alt_me_pkg;
   } me_mode_t;
 
   typedef struct packed {
-    logic [AddrWidth-1:0] ref_base;
-    logic [AddrWidth-1:0] cur_base;
-    logic [PitchWidth-1:0] pitch;
+    logic [AddrWidth-1:0]   ref_base;
+    logic [AddrWidth-1:0]   cur_base;
+    logic [PitchWidth-1:0]  pitch;
     logic [PicDimWidth-1:0] width;
     logic [PicDimWidth-1:0] height;
   } me_picture_t;
@@ -282,12 +282,10 @@ package alt_me_pkg;
   endfunction
 
   // tie order: cost, then |x|+|y|, then y, then x
-  function automatic logic better(input logic [CostWidth-1:0] cost_a,
-                                  input logic signed [MvWidth-1:0] mv_x_a,
-                                  input logic signed [MvWidth-1:0] mv_y_a,
-                                  input logic [CostWidth-1:0] cost_b,
-                                  input logic signed [MvWidth-1:0] mv_x_b,
-                                  input logic signed [MvWidth-1:0] mv_y_b);
+  function automatic logic better(
+      input logic [CostWidth-1:0] cost_a, input logic signed [MvWidth-1:0] mv_x_a,
+      input logic signed [MvWidth-1:0] mv_y_a, input logic [CostWidth-1:0] cost_b,
+      input logic signed [MvWidth-1:0] mv_x_b, input logic signed [MvWidth-1:0] mv_y_b);
     logic [MvWidth:0] norm_a;
     logic [MvWidth:0] norm_b;
     norm_a = (MvWidth + 1)'(mv_x_a < 0 ? -mv_x_a : mv_x_a) +
