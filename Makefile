@@ -70,6 +70,7 @@ elab:
 # tests
 TEST_TARGETS :=
 include $(sort $(shell find dv -name tests.mk))
+include dv/mutants/mutants.mk
 
 # $(call run_test,NAME,COMMAND) runs one test from the top folder with TEST_DIR as its own
 # folder and appends PASS, FAIL or XFAIL to the results. A test in the known issues list that
@@ -116,7 +117,7 @@ pnr: synth
 	$(PNR_RECIPE)
 
 # not yet available
-coverage formal mutants:
+coverage formal:
 	@echo "make $@: not yet available" >&2; exit 1
 
 clean:
