@@ -39,6 +39,11 @@ module alt_me_tz_control
   localparam int unsigned RateTagWidth = ContextWidth + PointWidth;
   localparam int unsigned CountWidth = $clog2(PassCandidates + 1);
   localparam logic signed [WideMvWidth-1:0] RangeLimit = WideMvWidth'(SearchRange);
+  localparam int unsigned Period = bank_period(N);
+  localparam int unsigned PeriodWidth = $clog2(Period);
+  localparam logic [PointWidth-1:0] RingMask = PointWidth'(Period - 1);
+  localparam int unsigned RateLanes = rate_lanes(N);
+  localparam int unsigned LanePoints = PassCandidates / RateLanes;
 
   // context state
   tz_phase_e phase_q[Contexts];
@@ -94,9 +99,9 @@ module alt_me_tz_control
   logic [CountWidth-1:0] gen2_evaluated;
 
   // rate
-  logic rate_valid;
-  logic [RateTagWidth-1:0] rate_tag;
-  logic [RateWidth-1:0] rate_value;
+  logic [RateLanes-1:0] rate_valid;
+  logic [RateLanes-1:0][RateTagWidth-1:0] rate_tag;
+  logic [RateLanes-1:0][RateWidth-1:0] rate_value;
 
   function automatic logic [NormWidth-1:0] magnitude(input logic signed [WideMvWidth-1:0] value);
     return NormWidth'(value < 0 ? -value : value);
@@ -182,8 +187,8 @@ module alt_me_tz_control
       end
     end
 
-    // d = (w - k) mod 16, and the first row read is (0 - d) mod N
-    assign delay = gen1_row_q[point][PointWidth-1:0] - PointWidth'(point);
+    // d = (w - k) mod 16 (mod 8 for 8x8 pus), and the first row read is (0 - d) mod N
+    assign delay = (gen1_row_q[point][PointWidth-1:0] - PointWidth'(point)) & RingMask;
     assign row_offset = delay == '0 ? '0 : RowOffsetWidth'(N) - RowOffsetWidth'(delay);
   end
 
@@ -198,23 +203,29 @@ module alt_me_tz_control
     end
   end
 
-  // pass rates, one candidate per issue cycle
-  alt_me_tz_rate #(
-      .RateTagWidth(RateTagWidth)
-  ) u_rate (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .ctl_rate_valid (issue_ctl_rate_valid),
-      .ctl_rate_tag   ({issue_ctl_rate_context, issue_ctl_rate_point}),
-      .ctl_rate_lambda(pu_q[issue_ctl_rate_context].lambda),
-      .ctl_rate_mvp_x (pu_q[issue_ctl_rate_context].mvp_x),
-      .ctl_rate_mvp_y (pu_q[issue_ctl_rate_context].mvp_y),
-      .ctl_rate_mv_x  (ctl_eng_cand[issue_ctl_rate_context][issue_ctl_rate_point].mv_x),
-      .ctl_rate_mv_y  (ctl_eng_cand[issue_ctl_rate_context][issue_ctl_rate_point].mv_y),
-      .rate_ctl_valid (rate_valid),
-      .rate_ctl_tag   (rate_tag),
-      .rate_ctl_rate  (rate_value)
-  );
+  // pass rates, one candidate per lane and issue cycle
+  for (genvar lane = 0; lane < RateLanes; lane++) begin : g_rate
+    logic [PointWidth-1:0] point;
+
+    assign point = issue_ctl_rate_point + PointWidth'(lane * LanePoints);
+
+    alt_me_tz_rate #(
+        .RateTagWidth(RateTagWidth)
+    ) u_rate (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .ctl_rate_valid (issue_ctl_rate_valid),
+        .ctl_rate_tag   ({issue_ctl_rate_context, point}),
+        .ctl_rate_lambda(pu_q[issue_ctl_rate_context].lambda),
+        .ctl_rate_mvp_x (pu_q[issue_ctl_rate_context].mvp_x),
+        .ctl_rate_mvp_y (pu_q[issue_ctl_rate_context].mvp_y),
+        .ctl_rate_mv_x  (ctl_eng_cand[issue_ctl_rate_context][point].mv_x),
+        .ctl_rate_mv_y  (ctl_eng_cand[issue_ctl_rate_context][point].mv_y),
+        .rate_ctl_valid (rate_valid[lane]),
+        .rate_ctl_tag   (rate_tag[lane]),
+        .rate_ctl_rate  (rate_value[lane])
+    );
+  end
 
   // contexts
   for (genvar context_index = 0; context_index < Contexts; context_index++) begin : g_context
@@ -317,15 +328,23 @@ module alt_me_tz_control
       end
     end
 
-    // candidate set, the centre pass puts its vector on bank w mod 16 so that d = 0
+    // candidate set, the centre pass puts its vector on bank w mod 16 (w mod 8 for 8x8 pus) so
+    // that d = 0
     for (genvar point = 0; point < PassCandidates; point++) begin : g_cand
+      localparam bit FirstGroup = point < Period;
+      localparam int unsigned Lane = point / LanePoints;
+
       tz_cand_t cand_q;
       logic [RateWidth-1:0] rate_q;
+      logic centre_point;
+
+      assign centre_point = FirstGroup &&
+          row_base_q[context_index][PeriodWidth-1:0] == PeriodWidth'(point);
 
       always_ff @(posedge clk) begin
         if (phase_q[context_index] == CtxCentre) begin
           cand_q <= '{
-              valid: row_base_q[context_index][PointWidth-1:0] == PointWidth'(point),
+              valid: centre_point,
               mv_x: '0,
               mv_y: '0,
               norm: '0,
@@ -349,8 +368,9 @@ module alt_me_tz_control
       end
 
       always_ff @(posedge clk) begin
-        if (rate_valid && rate_tag == {ContextWidth'(context_index), PointWidth'(point)}) begin
-          rate_q <= rate_value;
+        if (rate_valid[Lane] &&
+            rate_tag[Lane] == {ContextWidth'(context_index), PointWidth'(point)}) begin
+          rate_q <= rate_value[Lane];
         end
       end
 

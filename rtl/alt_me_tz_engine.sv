@@ -34,8 +34,8 @@ module alt_me_tz_engine
   localparam int unsigned PuSelectWidth = PartPus > 1 ? $clog2(PartPus) : 1;
   localparam int unsigned PuCountWidth = $clog2(PartPus + 1);
 
-  if (N != 16 && N != 32 && N != 64) begin : g_size_check
-    $error("alt_me_tz_engine is built for N of 16, 32 and 64");
+  if (N != 8 && N != 16 && N != 32 && N != 64) begin : g_size_check
+    $error("alt_me_tz_engine is built for N of 8, 16, 32 and 64");
   end
 
   // the current row must arrive one cycle ahead of the window rows

@@ -45,6 +45,11 @@ module alt_me_tz_issue
   localparam int unsigned CopyBeats = (BlockRows + WinBanks - 1) / WinBanks;
   localparam int unsigned BeatWidth = 3;
   localparam int unsigned BankWidth = $clog2(WinBanks);
+  localparam int unsigned Period = bank_period(N);
+  localparam logic [PointWidth-1:0] RingMask = PointWidth'(Period - 1);
+
+  // up to 16x16 the delay line holds the whole pu, so only the centre pass reads current rows
+  localparam bit FeedEveryPass = N > WinBanks;
 
   // issue
   tz_issue_e issue_kind_q;
@@ -64,6 +69,7 @@ module alt_me_tz_issue
   logic issue_first;
   logic issue_pass_last;
   logic issue_rate;
+  logic [BeatWidth-1:0] issue_beat;
   logic [WinBanks-1:0] ring_valid_q;
   tz_ring_t ring_q[WinBanks];
   logic [WinBanks-1:0][PointWidth-1:0] ring_delay;
@@ -124,7 +130,20 @@ module alt_me_tz_issue
   assign issue_first = issue_count_q == '0;
   assign issue_pass_last = issue_count_q == CycleWidth'(N - 1);
 
-  // the rate unit takes one candidate in each of the first 16 rows
+  // copy beat and rate point from the row count
+  if (CycleWidth > BeatWidth) begin : g_beat_low
+    assign issue_beat = issue_count_q[BeatWidth-1:0];
+  end else begin : g_beat_all
+    assign issue_beat = issue_count_q;
+  end
+
+  if (CycleWidth >= PointWidth) begin : g_point_low
+    assign issue_ctl_rate_point = issue_count_q[PointWidth-1:0];
+  end else begin : g_point_wide
+    assign issue_ctl_rate_point = PointWidth'(issue_count_q);
+  end
+
+  // each rate lane takes one candidate in each of the first 16 rows
   if (N > PassCandidates) begin : g_rate_window
     assign issue_rate = issue_pass && issue_count_q < CycleWidth'(PassCandidates);
   end else begin : g_rate_all
@@ -150,7 +169,7 @@ module alt_me_tz_issue
       issue_count_q <= '0;
       issue_context_q <= pass_context;
       issue_previous_q <= pass_context;
-      issue_feed_q <= N != 16 || ctl_eng_centre_pass[pass_context];
+      issue_feed_q <= FeedEveryPass || ctl_eng_centre_pass[pass_context];
     end else if (issue_last) begin
       issue_kind_q <= IssueIdle;
     end else if (issue_kind_q != IssueIdle) begin
@@ -165,9 +184,11 @@ module alt_me_tz_issue
     end
   end
 
-  // bank b serves candidate (b - t) mod 16, so the ring turns by one bank per row
+  // bank b serves candidate (b - t) mod 16, so the ring turns by one bank per row, and for
+  // 8x8 pus each copy of eight banks is a ring of its own
   for (genvar bank = 0; bank < WinBanks; bank++) begin : g_ring
-    localparam int unsigned Previous = (bank + WinBanks - 1) % WinBanks;
+    localparam int unsigned GroupBase = (bank / Period) * Period;
+    localparam int unsigned Previous = GroupBase + (bank + Period - 1) % Period;
 
     tz_ring_t pass_entry;
     tz_ring_t copy_entry;
@@ -186,8 +207,10 @@ module alt_me_tz_issue
             delay: ctl_eng_cand[pass_context][bank].delay
         };
 
-    // block row (b - top) mod 16 of each beat sits on bank b
-    assign copy_offset = PointWidth'(bank) - ctl_eng_copy_row[copy_context][PointWidth-1:0];
+    // block row (b - top) mod 16 of each beat sits on bank b, for 8x8 pus copy 1 takes the
+    // second eight rows
+    assign copy_offset = PointWidth'(GroupBase) +
+        ((PointWidth'(bank) - ctl_eng_copy_row[copy_context][PointWidth-1:0]) & RingMask);
     assign copy_entry = '{
             row: ctl_eng_copy_row[copy_context] + WinRowWidth'(copy_offset),
             row_offset: RowOffsetWidth'(copy_offset),
@@ -206,7 +229,7 @@ module alt_me_tz_issue
             delay: ring_q[Previous].delay
         };
 
-    assign beat_row = {BeatWidth'(issue_count_q) + 1'b1, PointWidth'(0)} +
+    assign beat_row = {issue_beat + 1'b1, PointWidth'(0)} +
         (BeatWidth + PointWidth + 1)'(ring_q[bank].row_offset);
     assign beat_entry = '{
             row: ring_q[bank].row + WinRowWidth'(WinBanks),
@@ -252,7 +275,7 @@ module alt_me_tz_issue
     if (!rst_n) begin
       cur_valid_q <= 1'b0;
     end else if (pass_go) begin
-      cur_valid_q <= N != 16 || ctl_eng_centre_pass[pass_context];
+      cur_valid_q <= FeedEveryPass || ctl_eng_centre_pass[pass_context];
     end else if (!(issue_kind_q == IssuePass && !issue_last)) begin
       cur_valid_q <= 1'b0;
     end
@@ -278,7 +301,7 @@ module alt_me_tz_issue
   // block beats, rows rotated into block order
   assign copy_info_s0 = '{
           valid: issue_kind_q == IssueCopy,
-          beat: BeatWidth'(issue_count_q),
+          beat: issue_beat,
           last: issue_kind_q == IssueCopy && issue_count_q == CycleWidth'(CopyBeats - 1),
           rotate: copy_rotate_q,
           slot: copy_slot_q
@@ -307,9 +330,12 @@ module alt_me_tz_issue
   end
 
   for (genvar block_row = 0; block_row < WinBanks; block_row++) begin : g_block_row
+    localparam int unsigned GroupBase = (block_row / Period) * Period;
+
     logic [BankWidth-1:0] bank;
 
-    assign bank = copy_info_data.rotate + BankWidth'(block_row);
+    assign bank = BankWidth'(GroupBase) +
+        ((copy_info_data.rotate + BankWidth'(block_row)) & RingMask);
 
     always_ff @(posedge clk) begin
       if (copy_info_data.valid) eng_fme_block_rows[block_row] <= win_eng_data[bank];
@@ -327,7 +353,6 @@ module alt_me_tz_issue
   assign issue_ctl_copy_context = copy_context;
   assign issue_ctl_rate_valid = issue_rate;
   assign issue_ctl_rate_context = issue_context_q;
-  assign issue_ctl_rate_point = issue_count_q[PointWidth-1:0];
   assign issue_sad_valid = issue_pass;
   assign issue_sad_first = issue_first;
   assign issue_sad_last = issue_pass_last;

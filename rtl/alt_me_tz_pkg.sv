@@ -16,6 +16,27 @@ package alt_me_tz_pkg;
 
   localparam logic [IntMvWidth-1:0] MvBias = IntMvWidth'(1 << (IntMvWidth - 1));
 
+  // window rows an 8x8 quadrant engine reaches, from its candidates and refinement block
+  localparam int unsigned QuadrantSize = CtuSize / 2;
+
+  function automatic int unsigned quadrant_row_first(input int unsigned quadrant);
+    return WinTopMargin - SearchRange - FilterMargin + (quadrant / 2) * QuadrantSize;
+  endfunction
+
+  function automatic int unsigned quadrant_row_count();
+    return QuadrantSize + 2 * SearchRange + 2 * FilterMargin;
+  endfunction
+
+  // banks of one window copy, 8x8 engines read two copies of eight banks
+  function automatic int unsigned bank_period(input int unsigned size);
+    return size < WinBanks ? WinBanks / 2 : WinBanks;
+  endfunction
+
+  // rate terms formed per issue cycle, so that all 16 are ready within a pass
+  function automatic int unsigned rate_lanes(input int unsigned size);
+    return size < PassCandidates ? PassCandidates / size : 1;
+  endfunction
+
   // candidate as the issue ring and the key formation see it
   typedef struct packed {
     logic valid;

@@ -30,9 +30,12 @@ module alt_me_tz_sad
   localparam int unsigned TreeLatency = 1 + (Levels + 1) / 2;
   localparam int unsigned SelectStage = WinReadLatency - 1;
   localparam int unsigned AccumulateStage = WinReadLatency + TreeLatency;
+  localparam int unsigned Period = bank_period(N);
 
-  // the line holds rows t-15 to t, and for N = 16 it rotates the whole pu after the centre pass
-  localparam int unsigned LineDepth = N == 16 ? 16 : 15;
+  // the line holds rows t-15 to t, and up to 16x16 it rotates the whole pu after the centre pass
+  localparam bit WholePu = N <= WinBanks;
+  localparam int unsigned LineDepth = WholePu ? N : WinBanks - 1;
+  localparam int unsigned LineIndexWidth = $clog2(LineDepth);
 
   typedef struct packed {
     logic valid;
@@ -100,7 +103,7 @@ module alt_me_tz_sad
     end
   end
 
-  if (N == 16) begin : g_rotate
+  if (WholePu) begin : g_rotate
     assign line_incoming = info_q[SelectStage].feed ? cur_eng_data : line_view[LineDepth-1];
   end else begin : g_feed
     assign line_incoming = cur_eng_data;
@@ -125,13 +128,20 @@ module alt_me_tz_sad
   // row t - d of the candidate on each bank
   for (genvar bank = 0; bank < WinBanks; bank++) begin : g_select
     logic [PointWidth-1:0] delay;
+    logic [LineIndexWidth-1:0] line_index;
 
     assign delay = bank_delay_q[SelectStage][bank];
+
+    if (LineIndexWidth < PointWidth) begin : g_index_low
+      assign line_index = delay[LineIndexWidth-1:0] - 1'b1;
+    end else begin : g_index_all
+      assign line_index = delay - 1'b1;
+    end
 
     always_ff @(posedge clk) begin
       if (bank_valid_q[SelectStage][bank]) begin
         if (delay == '0) current_row_q[bank] <= line_incoming;
-        else current_row_q[bank] <= line_view[delay-1'b1];
+        else current_row_q[bank] <= line_view[line_index];
       end
     end
   end
@@ -163,8 +173,9 @@ module alt_me_tz_sad
   assign accumulate_context = info_q[AccumulateStage].context_index;
 
   for (genvar bank = 0; bank < WinBanks; bank++) begin : g_accumulate
-    localparam int unsigned Previous = (bank + WinBanks - 1) % WinBanks;
-    localparam int unsigned Candidate = (bank + 1) % WinBanks;
+    localparam int unsigned GroupBase = (bank / Period) * Period;
+    localparam int unsigned Previous = GroupBase + (bank + Period - 1) % Period;
+    localparam int unsigned Candidate = GroupBase + (bank + 1) % Period;
 
     logic [DistWidth-1:0] partial;
     logic [RateWidth-1:0] rate;
@@ -178,7 +189,7 @@ module alt_me_tz_sad
       end
     end
 
-    // on the last row tree b holds candidate b + 1
+    // on the last row tree b holds candidate b + 1 of its ring
     always_ff @(posedge clk) begin
       if (accumulate_valid && accumulate_last) begin
         sad_cmp_key[Candidate] <= '{

@@ -3,6 +3,7 @@ module alt_me_tz_engine_sva
   import alt_me_tz_pkg::*;
 #(
     parameter int unsigned N = 16,
+    parameter int unsigned Part = 0,
     parameter int unsigned Contexts = 2
 ) (
     input logic                                     clk,
@@ -33,6 +34,11 @@ module alt_me_tz_engine_sva
 
   localparam int unsigned SequenceWidth = 8;
   localparam logic signed [IntMvWidth-1:0] RangeLimit = IntMvWidth'(SearchRange);
+  localparam int unsigned Period = bank_period(N);
+
+  // an 8x8 engine reads only the rows of its quadrant, so its replica may hold just those
+  localparam int unsigned RowFirst = N == 8 ? quadrant_row_first(Part) : 0;
+  localparam int unsigned RowCount = N == 8 ? quadrant_row_count() : WinRows;
 
   default clocking @(posedge clk);
   endclocking
@@ -121,7 +127,9 @@ module alt_me_tz_engine_sva
   for (genvar bank = 0; bank < WinBanks; bank++) begin : g_bank
     a_bank_row :
     assert property (eng_win_rd[bank].valid |->
-        eng_win_rd[bank].row[3:0] == 4'(bank) && eng_win_rd[bank].row < WinRowWidth'(WinRows) &&
+        int'(eng_win_rd[bank].row) % Period == bank % Period &&
+        int'(eng_win_rd[bank].row) >= int'(RowFirst) &&
+        int'(eng_win_rd[bank].row) < RowFirst + RowCount &&
         eng_win_rd[bank].column < WinColumnWidth'(WinSlotColumns));
 
     a_read_of_started_ctu :
@@ -176,6 +184,7 @@ endmodule
 
 bind alt_me_tz_engine alt_me_tz_engine_sva #(
     .N       (N),
+    .Part    (Part),
     .Contexts(Contexts)
 ) u_alt_me_tz_engine_sva (
     .clk                       (clk),

@@ -5,9 +5,10 @@ module tb #(
   import alt_me_pkg::*;
   import alt_me_tz_pkg::*;
 
-  localparam int unsigned Parts = N == 16 ? 2 : 1;
-  localparam int unsigned Contexts = N == 64 ? 1 : 2;
+  localparam int unsigned Parts = N == 8 ? 4 : N == 16 ? 2 : 1;
+  localparam int unsigned Contexts = N == 64 ? 1 : N == 8 ? 4 : 2;
   localparam int unsigned SizeBlocks = (CtuSize / N) * (CtuSize / N);
+  localparam int unsigned PartPus = SizeBlocks / Parts;
   localparam int unsigned BlockRows = N + 2 * FilterMargin;
   localparam int unsigned CopyBeats = (BlockRows + WinBanks - 1) / WinBanks;
   localparam int unsigned WinDataWidth = BlockRows * SampleWidth;
@@ -16,6 +17,10 @@ module tb #(
   localparam int unsigned Timeout = 200_000;
   localparam int Ctu = CtuSize;
   localparam int Margin = FilterMargin;
+
+  // the pus of a part at cap 240 must issue their passes back to back
+  localparam int unsigned CapPasses = 1 + (CapMax - 1 + PassCandidates - 1) / PassCandidates;
+  localparam longint CapCtuBound = longint'(PartPus * CapPasses * N) + 200;
 
   // scenario kinds of the c++ side, and one of this file
   localparam int KindRandom10 = 0;
@@ -34,10 +39,10 @@ module tb #(
     input int size
   );
   import "DPI-C" function void tb_ctu(
-    input  int k,
+    input int k,
     output int ctu_x,
     output int ctu_y,
-    output int map,
+    output longint map,
     output int lambda,
     output int mvp_x,
     output int mvp_y,
@@ -80,13 +85,14 @@ module tb #(
   int ctu_count;
   int ctu_x[MaxCtus];
   int ctu_y[MaxCtus];
-  int ctu_map[MaxCtus];
+  longint ctu_map[MaxCtus];
   me_ctu_job_t ctu_job[MaxCtus];
   int slot_ctu[2];
   longint ctu_start_cycle[MaxCtus];
   longint worst_ctu_cycles = 0;
   bit ctu_started[MaxCtus];
   logic start_valid = 1'b0;
+  bit fme_eager = 1'b0;
   me_ctu_job_t start_job;
   int errors = 0;
   int scenarios = 0;
@@ -98,32 +104,40 @@ module tb #(
   int cap_ends = 0;
   int next_ctu_starts = 0;
   int alternating_passes = 0;
+  int rotating_passes = 0;
 
-  // issue figures over both parts
+  // issue figures over every part
   longint pass_rows_total = 0;
   longint busy_total = 0;
+  longint loop_worst = 0;
 
   // per part progress in the running scenario
   int released_count[Parts];
   int done_count[Parts];
-  int job_mask[Parts][MaxCtus];
+  longint job_mask[Parts][MaxCtus];
   int result_count[Parts][MaxCtus];
 
-  // the two 16x16 engines take the left and right halves
-  function automatic int part_mask(int map, int part);
-    int mask = 0;
+  // the two 16x16 engines take the left and right halves, the 8x8 engines one quadrant each
+  function automatic bit in_part(int z, int part);
+    if (N == 16) return ((z / 4) % 2) == part;
+    if (N == 8) return z / 16 == part;
+    return 1'b1;
+  endfunction
+
+  function automatic longint part_mask(longint map, int part);
+    longint mask = 0;
     for (int z = 0; z < SizeBlocks; z++) begin
-      if (map[z] && (N != 16 || ((z / 4) % 2) == part)) mask |= 1 << z;
+      if (map[z] && in_part(z, part)) mask |= longint'(1) << z;
     end
     return mask;
   endfunction
 
   function automatic int pu_x(int z);
-    return N * ((z & 1) | ((z >> 1) & 2));
+    return N * ((z & 1) | ((z >> 1) & 2) | ((z >> 2) & 4));
   endfunction
 
   function automatic int pu_y(int z);
-    return N * (((z >> 1) & 1) | ((z >> 2) & 2));
+    return N * (((z >> 1) & 1) | ((z >> 2) & 2) | ((z >> 3) & 4));
   endfunction
 
   function automatic int stripe_slot(int stripe);
@@ -296,7 +310,10 @@ module tb #(
         results.delete();
         job_ready <= 1'b0;
       end else begin
-        job_ready <= copies.size() + results.size() < 3 && $urandom_range(0, 3) != 0;
+        // the worst-case runs take a job from every context at once, so that the cycle count
+        // measures the pass issue and not the stub
+        if (fme_eager) job_ready <= copies.size() + results.size() < Contexts;
+        else job_ready <= copies.size() + results.size() < 3 && $urandom_range(0, 3) != 0;
 
         if (job_valid) begin
           int k;
@@ -320,7 +337,7 @@ module tb #(
           if (job_mask[part][k][job.pu_index]) begin
             fail($sformatf("part %0d ctu %0d pu %0d searched twice", part, k, job.pu_index));
           end
-          job_mask[part][k] |= 1 << job.pu_index;
+          job_mask[part][k] |= longint'(1) << job.pu_index;
           tb_expect(k, job.pu_index, mv_x, mv_y, cost, evaluated, charged, expected_passes);
           pus_checked++;
           if (mv_x == 64 || mv_x == -64 || mv_y == 64 || mv_y == -64) edge_winners++;
@@ -416,16 +433,24 @@ module tb #(
       end
     end
 
-    // passes per pu
-    logic last_pass_context = 1'b0;
+    // passes per pu, and the contexts of the last passes
+    int last_pass_context = 0;
+    int recent_contexts[$];
 
     always @(posedge clk) begin
       if (rst_n) begin
         if (u_engine.dispatch_fire) passes[u_engine.dispatch_context] = 0;
         if (u_engine.issue_ctl_pass_valid) begin
           passes[u_engine.issue_ctl_pass_context]++;
-          if (u_engine.issue_ctl_pass_context != last_pass_context) alternating_passes++;
-          last_pass_context <= u_engine.issue_ctl_pass_context;
+          if (int'(u_engine.issue_ctl_pass_context) != last_pass_context) alternating_passes++;
+          last_pass_context = int'(u_engine.issue_ctl_pass_context);
+          recent_contexts.push_back(int'(u_engine.issue_ctl_pass_context));
+          if (recent_contexts.size() > Contexts) void'(recent_contexts.pop_front());
+          if (recent_contexts.size() == Contexts && Contexts > 2) begin
+            automatic int seen = 0;
+            foreach (recent_contexts[index]) seen |= 1 << recent_contexts[index];
+            if (seen == (1 << Contexts) - 1) rotating_passes++;
+          end
         end
 
         // a free context takes a pu of the younger ctu while the older one is still searched
@@ -449,7 +474,8 @@ module tb #(
           fail($sformatf("part %0d release of slot %0d, ctu %0d was due", part, release_slot, k));
         end
         // the first ctu of a nostop row has the engine to itself from its start
-        if (k == 0 && ctu_job[0].mode.nostop && ctu_job[0].mode.cap == CapWidth'(CapMax) &&
+        if (k == 0 && fme_eager && ctu_job[0].mode.nostop &&
+            ctu_job[0].mode.cap == CapWidth'(CapMax) &&
             part_mask(
                 ctu_map[0], part
             ) == part_mask(
@@ -464,7 +490,7 @@ module tb #(
         if (k >= ctu_count || done_slot != 1'(k % 2)) begin
           fail($sformatf("part %0d done of slot %0d, ctu %0d was due", part, done_slot, k));
         end else begin
-          automatic int mask = part_mask(ctu_map[k], part);
+          automatic longint mask = part_mask(ctu_map[k], part);
           if (job_mask[part][k] != mask || result_count[part][k] != $countones(mask)) begin
             fail($sformatf(
                  "part %0d ctu %0d done with jobs %h of %h and %0d results",
@@ -511,6 +537,7 @@ module tb #(
             automatic longint loop = cycle + 1 - last_row[context_index];
             if (loop < loop_min) loop_min = loop;
             if (loop > loop_max) loop_max = loop;
+            if (loop > loop_worst) loop_worst = loop;
           end
         end
         ready_q <= u_engine.ctl_eng_ready;
@@ -570,7 +597,7 @@ module tb #(
   task automatic load_scenario(int kind, int seed);
     ctu_count = tb_scenario(kind == KindReset ? KindRandom10 : kind, seed, N);
     for (int k = 0; k < ctu_count; k++) begin
-      int map;
+      longint map;
       int lambda;
       int mvp_x;
       int mvp_y;
@@ -599,6 +626,7 @@ module tb #(
       ctu_job[k].search.map32 = 4'($urandom());
       ctu_job[k].search.map64 = 1'($urandom());
       case (N)
+        8: ctu_job[k].search.map8 = map;
         16: ctu_job[k].search.map16 = 16'(map);
         32: ctu_job[k].search.map32 = 4'(map);
         default: ctu_job[k].search.map64 = 1'(map);
@@ -632,6 +660,7 @@ module tb #(
 
   task automatic run_scenario(int kind, int seed, int first_delay = 1);
     load_scenario(kind, seed);
+    fme_eager = kind == KindNostop;
     for (int k = 0; k < ctu_count; k++) begin
       if (k >= 2) begin
         // the four new stripes overwrite those of ctu k - 2 once both engines released it
@@ -750,14 +779,32 @@ module tb #(
              edge_winners, unevaluated_points);
     $display("reached: %0d searches ended by the cap, %0d pus of a next ctu started early,",
              cap_ends, next_ctu_starts);
-    $display("reached: %0d passes after a pass of the other context", alternating_passes);
+    $display("reached: %0d passes after a pass of another context", alternating_passes);
+    if (Contexts > 2) begin
+      $display("reached: %0d passes after one of every other context", rotating_passes);
+    end
     if (edge_winners == 0 || unevaluated_points == 0 || cap_ends == 0 ||
-        (Contexts > 1 && (next_ctu_starts == 0 || alternating_passes == 0))) begin
+        (Contexts > 1 && (next_ctu_starts == 0 || alternating_passes == 0)) ||
+        (Contexts > 2 && rotating_passes == 0)) begin
       fail("a case of the plan was not reached");
     end
     if (worst_ctu_cycles != 0) begin
       $display("full ctu at cap 240 without stop rules: %0d cycles from start to window release",
                worst_ctu_cycles);
+    end
+
+    // with several contexts the passes must issue back to back
+    if (Contexts > 1) begin
+      $display("decision loop at most %0d cycles, %0d allowed", loop_worst, (Contexts - 1) * N);
+      if (loop_worst > longint'((Contexts - 1) * N)) begin
+        fail("the decision loop does not close within the passes of the other contexts");
+      end
+      if (worst_ctu_cycles == 0) begin
+        fail("no full ctu at cap 240 without stop rules was measured");
+      end else if (worst_ctu_cycles > CapCtuBound) begin
+        fail($sformatf(
+             "full ctu at cap 240 took %0d cycles, over %0d", worst_ctu_cycles, CapCtuBound));
+      end
     end
     $display("%0d scenarios, %0d pus checked, %0d errors", scenarios, pus_checked, errors);
     if (errors != 0) $error("tz engine testbench failed");

@@ -1,4 +1,4 @@
-# tz search engine against the model's integer search, two 16x16 engines and one of 32 and 64
+# tz search engine against the model's integer search, at each of the four pu sizes
 TZ_ENGINE_SOURCES := -f dv/unit/tz_engine/tz_engine.f dv/unit/tz_engine/tz_engine_tb.cpp \
 	dv/model/alt_me_model.cpp
 
@@ -21,3 +21,13 @@ tz_engine_n64_TOP := tb_n64
 tz_engine_n64_SOURCES := $(TZ_ENGINE_SOURCES) dv/unit/tz_engine/tb_n64.sv
 tz_engine_n64_SEED := 1
 $(eval $(call sim_sv_test,tz_engine_n64))
+
+tz_engine_n8_TOP := tb_n8
+tz_engine_n8_SOURCES := $(TZ_ENGINE_SOURCES) dv/unit/tz_engine/tb_n8.sv
+tz_engine_n8_SEED := 1
+$(eval $(call sim_sv_test,tz_engine_n8))
+
+tz_engine_n8_seed2_TOP := tb_n8
+tz_engine_n8_seed2_SOURCES := $(TZ_ENGINE_SOURCES) dv/unit/tz_engine/tb_n8.sv
+tz_engine_n8_seed2_SEED := 2
+$(eval $(call sim_sv_test,tz_engine_n8_seed2))

@@ -29,7 +29,7 @@ enum Kind {
 struct Ctu {
   int ctu_x = 0;
   int ctu_y = 0;
-  uint32_t map = 0;
+  uint64_t map = 0;
   altme::Descriptor descriptor;
 };
 
@@ -95,25 +95,31 @@ void shifted(const altme::Plane& ref, altme::Plane& cur, int dx, int dy, int noi
   }
 }
 
-int pu_x(int z) { return scenario.size * ((z & 1) | ((z >> 1) & 2)); }
-int pu_y(int z) { return scenario.size * (((z >> 1) & 1) | ((z >> 2) & 2)); }
+int pu_x(int z) { return scenario.size * ((z & 1) | ((z >> 1) & 2) | ((z >> 2) & 4)); }
+int pu_y(int z) { return scenario.size * (((z >> 1) & 1) | ((z >> 2) & 2) | ((z >> 3) & 4)); }
 
 int block_count() { return (kCtuSize / scenario.size) * (kCtuSize / scenario.size); }
 
-uint32_t random_map(int kind) {
-  const uint32_t all = (1u << block_count()) - 1;
+uint64_t all_blocks() { return ~uint64_t{0} >> (64 - block_count()); }
+
+uint64_t random_map(int kind) {
   if (kind == kEmpty) {
-    // no pu at all, or for 16x16 the pus of one part only
+    // no pu at all, or the pus of some parts only
+    if (scenario.size == 8) {
+      static const uint64_t quadrants[] = {0, 0x000000000000FFFF, 0xFFFF0000FFFF0000,
+                                           0xFFFFFFFFFFFF0000};
+      return quadrants[uniform(0, 3)];
+    }
     switch (scenario.size == 16 ? uniform(0, 2) : 0) {
       case 0: return 0;
       case 1: return 0x0F0F;
       default: return 0xF0F0;
     }
   }
-  if (chance(40)) return all;
-  uint32_t map = 0;
+  if (chance(40)) return all_blocks();
+  uint64_t map = 0;
   for (int z = 0; z < block_count(); ++z) {
-    if (chance(60)) map |= 1u << z;
+    if (chance(60)) map |= uint64_t{1} << z;
   }
   return map;
 }
@@ -210,6 +216,8 @@ int tb_scenario(int kind, int seed, int size) {
     ctu.ctu_x = first_x + k;
     ctu.ctu_y = row;
     ctu.map = random_map(kind);
+    // the first ctu of a nostop row searches every pu, so the worst case is measured
+    if (kind == kNostop && k == 0) ctu.map = all_blocks();
     random_descriptor(kind, ctu);
     scenario.ctus.push_back(ctu);
   }
@@ -233,12 +241,12 @@ int tb_scenario(int kind, int seed, int size) {
   return count;
 }
 
-void tb_ctu(int k, int* ctu_x, int* ctu_y, int* map, int* lambda, int* mvp_x, int* mvp_y,
+void tb_ctu(int k, int* ctu_x, int* ctu_y, long long* map, int* lambda, int* mvp_x, int* mvp_y,
             int* cap, int* nostop, int* bitdepth10) {
   const Ctu& ctu = scenario.ctus.at(static_cast<size_t>(k));
   *ctu_x = ctu.ctu_x;
   *ctu_y = ctu.ctu_y;
-  *map = static_cast<int>(ctu.map);
+  *map = static_cast<long long>(ctu.map);
   *lambda = static_cast<int>(ctu.descriptor.lambda);
   *mvp_x = ctu.descriptor.mvp_x;
   *mvp_y = ctu.descriptor.mvp_y;

@@ -1,0 +1,5 @@
+module tb_n8;
+
+  tb #(.N(8)) u_tb ();
+
+endmodule
