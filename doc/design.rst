@@ -341,7 +341,13 @@ row of every candidate per cycle from its own replica of the window. Tree
 ``k = (b - t) mod 16``, which reads its row ``(t - d_k) mod N`` with
 ``d_k = (w_k - k) mod 16`` and ``w_k`` its top window row, so every bank is
 read once per cycle wherever the candidates lie. The centre pass gives its
-candidate ``k = w_k mod 16``. An engine interleaves PU contexts (four for
+candidate ``k = w_k mod 16``. An 8x8 engine has two copies of eight banks,
+each holding the rows with ``w mod 8 = b``, and each copy serves one group
+of eight candidates by the same rule taken mod 8, so a pass is 8 cycles.
+Its replica holds only the 168 window rows that its 32x32 quadrant can reach
+(rows 0 to 167 for the upper quadrants, 32 to 199 for the lower ones). The
+refinement block of a PU is copied from the banks between passes in
+``ceil((N + 8) / 16)`` cycles, one cycle for 8x8. An engine interleaves PU contexts (four for
 ``N = 8``, two for 16 and 32, one for 64) so that a pass of one PU is issued
 while another waits for its decision. Interleaving never changes a result.
 
