@@ -43,8 +43,9 @@ apb_pready       out    1      PREADY
 apb_pslverr      out    1      PSLVERR
 ===============  =====  =====  ===========================================
 
-Every access completes in its first access cycle (``apb_pready`` is high
-whenever ``apb_psel`` and ``apb_penable`` are, outside reset). A write with
+Every access completes in its first access cycle. ``apb_pready`` comes from
+a register that is cleared by reset and set by the first clock edge after the
+internal reset is released, and it stays high from then on. A write with
 some ``apb_pstrb`` bits low updates only the enabled bytes. A push is a write
 of any value and any strobe to PUSH.
 
@@ -288,5 +289,6 @@ While the internal reset is asserted ``apb_pready``, ``axi_arvalid``,
 accepted or started. Reset discards queued descriptors, CTUs in flight,
 results not yet taken and the window record, so the first CTU after reset
 reloads its window. An APB access may start in the first cycle after
-``rst_n`` rises. It waits with ``apb_pready`` low until the internal reset is
-released and then completes normally.
+``rst_n`` rises. It waits with ``apb_pready`` low until the third clock edge
+after ``rst_n`` rises, so an access whose setup phase is in that first cycle
+completes with two wait cycles.

@@ -61,8 +61,15 @@ module alt_me_interp_sva
   a_beat_in_range :
   assert property (eng_fme_block_valid |-> eng_fme_block_beat < 3'(Beats));
 
+  // power-on flops see no reset edge until the first clock, so reset checks start after it
+  logic reset_armed = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) reset_armed <= 1'b1;
+  end
+
   a_ready_low_in_reset :
-  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !fme_eng_job_ready);
+  assert property (@(posedge clk) disable iff (1'b0) reset_armed && !rst_n |-> !fme_eng_job_ready);
 
   // work in hand keeps the cluster clock running
   a_busy_after_job :

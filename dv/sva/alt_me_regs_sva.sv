@@ -34,15 +34,22 @@ module alt_me_regs_sva
   default clocking @(posedge clk);
   endclocking
 
+  // power-on flops see no reset edge until the first clock, so reset checks start after it
+  logic reset_armed = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) reset_armed <= 1'b1;
+  end
+
   // reset
   a_pready_low_in_reset :
-  assert property (!rst_n |-> !apb_pready);
+  assert property (reset_armed && !rst_n |-> !apb_pready);
 
   a_irq_low_in_reset :
-  assert property (!rst_n |-> !irq);
+  assert property (reset_armed && !rst_n |-> !irq);
 
   a_queue_empty_in_reset :
-  assert property (!rst_n |-> !regs_ctrl_desc_valid);
+  assert property (reset_armed && !rst_n |-> !regs_ctrl_desc_valid);
 
   default disable iff (!rst_n);
 

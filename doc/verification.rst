@@ -1,0 +1,267 @@
+Altamura-ME verification
+========================
+
+The top level is verified by a C++ testbench around ``alt_me_top``. The
+simulator builds the design and the testbench once into one executable, and
+every top-level test is a run of that executable with its own arguments.
+Expected results come from the transaction-level reference model, which is
+written from the design and interface specifications. The testbench drives
+every port as the interface specification describes it and checks every
+result record, the protocol of every port and a set of rules that hold
+whatever the model says.
+
+Testbench
+---------
+
+The testbench steps the clock itself. Before each rising edge it samples the
+outputs and records the handshakes that complete at that edge, and after the
+edge it computes the inputs for the next cycle. Every component draws from
+its own random stream, seeded from the test seed, so a failing run repeats
+exactly.
+
+===================  ====================================================================
+Component            Job
+===================  ====================================================================
+APB driver           Issues reads and writes with random idle gaps, drives noise on the
+                     unselected bus, honours ``apb_pready`` and flags an access phase with
+                     ``apb_pready`` low outside the reset release window.
+AXI memory           Holds the pictures in the stripe format. Each burst gets a latency of
+                     10 to 200 cycles, ARREADY and RVALID are stalled at random, data
+                     returns in order and the idle data lines carry noise. Chosen bursts
+                     answer SLVERR or DECERR while still returning the true data.
+Result monitor       Drives ``res_ready`` with random backpressure and long stalls, checks
+                     that a stalled beat holds, and parses headers and PU records.
+Scoreboard           Compares every CTU with the model in push order and applies the
+                     independent checks below.
+Watchdog             Fails a test that runs past its cycle limit, or that waits for results
+                     with no AXI or result traffic for 200,000 cycles.
+===================  ====================================================================
+
+The AXI memory checks every request: ARSIZE 5, INCR, ARLEN at most 15, a
+start aligned to 32 bytes, no burst across a 4 KB boundary, at most eight
+bursts outstanding, the constant AR fields, a payload that holds while
+ARVALID waits, and every byte inside one of the loaded pictures. A burst that
+reads past the end of a stripe into the gap before the next one is counted
+and reported.
+
+During reset and for the two cycles after ``rst_n`` rises, the testbench
+checks that ``apb_pready``, ``axi_arvalid``, ``axi_rready``, ``res_valid`` and
+``irq`` are low. The power-on reset is checked from its second cycle, because
+random start values reach the flops behind the reset synchronizer only at the
+first clock edge. An APB access whose setup phase is the cycle in which
+``rst_n`` rises must see ``apb_pready`` low in its first access cycle and high
+in the next, the second edge after the rise having released the internal
+reset.
+
+Every build keeps the design's assertions and the bound checkers of
+``dv/sva``, and every run starts the design from random register values.
+The seed of those values is the test seed.
+
+Expected results
+~~~~~~~~~~~~~~~~
+
+At each push the testbench resolves the descriptor from the register values
+it wrote, applies the validation rules of the interface specification and,
+for a valid descriptor, runs the model's ``run_ctu`` on the same planes. This
+landing builds only the 16x16 engines, so the model is told that only that
+size exists. The constant that says so is the only place to change when the
+other engines land.
+
+The read-error flag is predicted from the window continuation rule of the
+design specification. The testbench keeps its own window record, knows which
+stripes each CTU fetches, and marks a window slot poisoned when the chosen
+burst falls in the fetch of its stripe. A CTU is expected to carry the flag
+when one of its 14 slots is poisoned, or when the chosen burst lies in its
+current block. Every chosen burst must be read exactly once, by the CTU the
+prediction names. A reference error target must be an interior stripe,
+because the edge stripes may also be read to pad the window.
+
+Checks
+~~~~~~
+
+Each streamed CTU is compared field by field: tag, position, both flags, PU
+count, total evaluated count, and for every PU record its size, position,
+vector, cost, evaluated count and charged count. These checks are applied as
+well, without the model's search:
+
+* every vector lies in -256 to 256 quarter samples,
+* every cost equals the cost recomputed for the reported vector with the
+  model's interpolation, SAD or SATD and rate term,
+* evaluated <= charged <= cap for every PU, and charged = cap under
+  DEBUG.NOSTOP,
+* the records are in z-order, each is aligned to its size and inside the
+  picture, and together they cover every 8x8 cell of the CTU inside the
+  picture exactly once,
+* every record has a size that is built,
+* reserved bits are zero, ``res_last`` is on the last beat, and a header with
+  the bad-descriptor flag has no records.
+
+Each ``run`` test ends by waiting for STATUS to read 0x803 and then checks
+PERF_CTUS and the sticky IRQ_STATUS events of the run.
+
+Clips
+-----
+
+Test pictures are raw 4:2:0 clips generated by ffmpeg from lavfi sources.
+``dv/tests/cases/clips.txt`` lists one clip a line (name, size, frames, pixel
+format and filter graph), and ``dv/tests/make_clips.sh`` writes them to
+``build/clips`` and checks each file's size. Random sources run on one filter
+thread so that the clips are the same on every machine. The testbench takes
+the luma of frame 0 as the reference and of frame 1 as the current picture,
+converts both to the stripe format at random bases above 2^39 with a random
+pitch padding, and checks that the stripe image converts back to the plane.
+
+=========  ========  ==========================================================
+Clip       Size      Content
+=========  ========  ==========================================================
+pan10      320x176   test pattern, half-sample pan, 10 bits
+pan8       320x176   test pattern, half-sample pan, 8 bits
+mpan10     320x176   Mandelbrot, half-sample pan, 10 bits
+mpan8      256x144   Mandelbrot, half-sample pan, 8 bits
+mandel10   256x144   Mandelbrot zoom, 10 bits
+mandel8    256x144   Mandelbrot zoom, 8 bits
+zoom10     192x128   test pattern zooming in, 10 bits
+noise10    320x176   uniform noise over 0 to 1023 with a pan of (5, -3)
+grain10    320x176   test pattern with noise, pan of (27, -9)
+edge64     320x176   smooth noise, pan of (62, -61)
+beyond64   320x176   smooth noise, pan of (-70, 67), outside the search range
+flat10     192x128   one grey level, 10 bits
+flat8      192x128   one grey level, 8 bits
+=========  ========  ==========================================================
+
+The heights 176 and 112 leave 48 rows in the last CTU row, and widths such as
+304 and 208 leave 48 and 16 columns in the last CTU column. A test crops a
+clip with ``--size``.
+
+Descriptor lists
+~~~~~~~~~~~~~~~~
+
+A test pushes one descriptor per CTU of its ``--ctus`` list (``all``, or
+items such as ``3:1``, ``0-3:1`` and ``*:2``), or the lines of a case file in
+``dv/tests/cases``. A case line gives ``ctu_x`` and ``ctu_y`` and then the
+fields that differ from the command line: ``cap``, ``sizes``, ``sel``,
+``lambda``, ``mvp``, ``satd``, ``hq``, ``nostop``, ``depth``, ``tag``, and the
+raw picture registers ``width``, ``height``, ``pitch``, ``ref_base`` and
+``cur_base`` or offsets to them (``pitch_add``, ``ref_base_add``,
+``cur_base_add``). Raw picture registers may only make a descriptor invalid.
+
+Running
+-------
+
+``make test`` builds the testbench into ``build/top``, generates the clips
+and runs the list below, each test writing PASS or FAIL to
+``build/results.txt`` and its log to ``build/tests/NAME/log``. The log ends
+with the counts of compared CTUs and records, the AXI traffic and the cycles
+per CTU, measured from the first push to the last beat and between the last
+beats of consecutive CTUs. ``make test-long`` runs whole frames of every clip
+at cap 240 and writes ``build/results-long.txt``. It is not part of CI.
+
+A single test is run as ``build/top/top --test TEST [options]``. The options
+are:
+
+==================================  ==========================================================
+Option                              Meaning
+==================================  ==========================================================
+``--test``                          ``run``, ``regs_reset``, ``regs_access``,
+                                    ``irq_counters``, ``queue_full``, ``shadow``,
+                                    ``quiesce`` or ``reset_traffic``
+``--name``                          name printed with the result
+``--seed``                          seed of every random stream and of the start values
+``--clip``                          clip name
+``--ref-frame``, ``--cur-frame``    frames taken as reference and current picture
+``--size WxH``                      picture size, cropped from the clip's top left
+``--depth``                         8 or 10, the samples are shifted from the clip's depth
+``--ctus``, ``--case``              descriptor list or case file
+``--cap``, ``--sizes``              cap and size mask of every descriptor
+``--sel``                           SIZE_SEL of every descriptor
+``--lambda``, ``--mvp X,Y``         lambda and predictor of every descriptor
+``--satd``, ``--hq``                SATD and half-then-quarter refinement
+``--nostop``                        DEBUG.NOSTOP for every descriptor
+``--random-modes``                  sizes, cap, lambda, predictor and refinement drawn per CTU
+``--latency MIN:MAX``               burst latency in cycles
+``--arready``, ``--rvalid``         percentage of cycles without a stall
+``--zero-latency``                  no latency and no stalls
+``--res-ready``                     percentage of cycles with ``res_ready`` high
+``--res-stall``                     long ``res_ready`` stalls per thousand cycles
+``--error``                         ``ref:STRIPE`` or ``cur:STRIPE:ROW``, optionally followed
+                                    by ``one`` for a single beat and ``decerr`` for DECERR
+``--check-passes``                  checks the model's pass count of every PU against its bound
+``--cycles-per-ctu-limit``          fails when the cycles between last beats exceed the limit
+``--dry-run``                       runs only the expected path and the independent checks
+``--verbose``                       prints every CTU and PU record
+==================================  ==========================================================
+
+Test plan
+---------
+
+Requirement names refer to the requirements' corner cases and targets, and
+R-numbers to the findings of the design review.
+
+============================  =============================================================  ==================================
+Test                          Stimulus and check                                             Covers
+============================  =============================================================  ==================================
+top_regs_reset                every register after reset, PUSH reads 0, irq low              reset values
+top_regs_access               masks, byte strobes, address bits 1:0, PSLVERR on unmapped     register access rules
+                              addresses and on writes to read-only registers, no effect
+top_irq_counters              CTU_DONE, CTU_ERROR and QUEUE_LOW with watermarks 0, 2 and     interrupts and counters
+                              8, RW1C, the enable mask, PERF_CTUS, PERF_BUSY, PERF_CLEAR
+top_queue_full                eight pushes under STOP with exact STATUS, a ninth push        push with the queue full
+                              answered PSLVERR with OVERFLOW, then the eight stream out
+top_shadow                    OP_C6, OP_C10, DEBUG and staging registers rewritten after     R9, a mode change in mid-frame
+                              pushes, one push invalid through OP_C6
+top_quiesce                   STOP then IDLE with descriptors held and exact QUEUE_FREE,     R8, quiescing
+                              no traffic while stopped, restart, a reset drops held ones
+top_reset_traffic             reset with bursts outstanding and reset inside a streamed      R8, reset
+                              CTU, an APB access in the first cycle after each, then a
+                              clean run next to the last window held
+top_invalid_middle            invalid descriptors of every rule between valid ones           R10, descriptor validation
+top_invalid_row_break         two invalid descriptors between a row's last CTU and the       R10
+                              next row's first
+top_exact_pan10_sad           bit-exact, 10 bits, SAD, 48 positions                          conformance
+top_exact_pan8_satd_hq        bit-exact, 8 bits, SATD, half then quarter                     conformance
+top_exact_mpan10_satd         bit-exact, bottom CTU row of 48 rows                           conformance, partial CTUs
+top_exact_mpan8_sad_hq        bit-exact, 8 bits, nonzero predictor                           conformance
+top_exact_mandel10_satd_hq    bit-exact on zoom content                                      conformance
+top_exact_mandel8_sad         bit-exact, lambda 0, bottom row of 16 rows                     conformance, partial CTUs
+top_mode_change               modes, predictors and bit depth change between neighbours      a mode change in mid-frame
+top_random_modes              random sizes, cap, lambda, predictor and refinement per CTU    a mode change in mid-frame
+top_edge_partial              right column of 48 and bottom row of 48                        partial CTUs
+top_edge_narrow               right column of 16 and bottom row of 48                        partial CTUs
+top_corners                   the four corner CTUs with predictors and zoom pulling out      windows clipped at picture corners
+top_flat_lambda0              flat picture, every candidate ties                             flat content
+top_flat_mvp                  flat picture, lambda and predictor nonzero                     flat content
+top_noise_full10              noise over 0 to 1023, largest lambda, extreme predictor        full-scale 10-bit content
+top_noise_full10_satd         noise over 0 to 1023 with SATD                                 full-scale 10-bit content
+top_backpressure              results accepted in 8 percent of cycles, long stalls, memory   R3, result backpressure
+                              without latency, pushes without APB gaps
+top_slow_memory               burst latency of 150 to 200 cycles, ARREADY and RVALID         memory latency
+                              mostly stalled
+top_tiny_picture              a 16x16 picture, every window stripe and row padded            windows clipped at picture corners
+top_strip_row                 a picture 16 rows high, five CTUs                              partial CTUs
+top_strip_column              a picture one stripe wide, three CTUs                          partial CTUs
+top_tight_pitch               PITCH equal to the stripe size, every CTU of an 8-bit          memory format
+                              picture with random modes
+top_read_errors               SLVERR on all beats of a reference burst and on one beat of    read errors
+                              a current burst, exactly the predicted CTUs flagged
+top_read_errors_decerr        DECERR and single-beat errors at 8 bits                        read errors
+top_r2_runs                   two rows of five consecutive CTUs on noisy content             R2
+top_r3_fme_race               cap 1 with SATD on a memory without latency or stalls          R3
+top_r4_edge_walk              pan beyond the range at cap 240, model pass bound              R4
+top_r4_edge_near              pan of (62, -61) at cap 240, model pass bound                  R4
+top_r11_nostop                DEBUG.NOSTOP on static noise, every PU charged the cap,        R11, worst-case target
+                              cycles per CTU at most 3,900
+============================  =============================================================  ==================================
+
+Every test starts the design from random register values, and runs with
+random backpressure, memory latency and stalls unless its row says
+otherwise.
+
+Limits
+------
+
+This landing builds only the 16x16 engines. Pictures are therefore multiples
+of 16 in both directions, every partition is made of 16x16 PUs, and the
+partition merge, the forced edge blocks and the other engines are not yet
+exercised at the top level. The worst-case figure measured by
+``top_r11_nostop`` covers the 16x16 engines alone. The average target and the
+planted-motion target need whole frames and are measured by other runs.

@@ -1,0 +1,746 @@
+#include "harness.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+#include <fstream>
+#include <sstream>
+
+#include "registers.h"
+
+namespace {
+
+std::string hex(uint64_t value) {
+  char text[32];
+  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
+  return text;
+}
+
+int floor_mod(int value, int modulus) { return ((value % modulus) + modulus) % modulus; }
+
+int64_t number(const std::string& text) {
+  char* end = nullptr;
+  const long long value = std::strtoll(text.c_str(), &end, 0);
+  if (text.empty() || *end) throw TestFailure("bad number " + text);
+  return value;
+}
+
+}  // namespace
+
+Harness::Harness(const Options& options, VerilatedContext* context)
+    : options_(options),
+      random_(options.seed),
+      context_(context),
+      apb_(options.apb_gap, options.seed * 7 + 1),
+      memory_(options.axi, options.seed * 7 + 2),
+      monitor_(options.result, options.seed * 7 + 3),
+      scoreboard_(kBuiltSizes) {
+  scoreboard_.verbose = options_.verbose;
+  if (!options_.dry_run) dut_.reset(new Valt_me_top(context_));
+  if (!options_.clip.empty()) {
+    std::string error;
+    if (!find_clip(options_.clip_list, options_.clip, &clip_, &error)) throw TestFailure(error);
+    const std::string path = options_.clip_dir + "/" + options_.clip + ".yuv";
+    if (!load_luma(path, clip_, options_.ref_frame, &clip_ref_, &error) ||
+        !load_luma(path, clip_, options_.cur_frame, &clip_cur_, &error)) {
+      throw TestFailure(error);
+    }
+    clip_loaded_ = true;
+  }
+  reset_mirror();
+}
+
+Harness::~Harness() {
+  if (dut_) dut_->final();
+}
+
+void Harness::fail(const std::string& text) {
+  if (failures_.size() < 100) failures_.push_back(text);
+}
+
+// clock and reset
+
+void Harness::cycle() {
+  if (!dut_) throw TestFailure("the dry run has no design to clock");
+  dut_->eval();
+  observe();
+  dut_->clk = 1;
+  dut_->eval();
+  context_->timeInc(1);
+  ++cycle_;
+  drive();
+  dut_->clk = 0;
+  dut_->eval();
+  context_->timeInc(1);
+
+  if (context_->gotError()) throw TestFailure("assertion failed in the design");
+  if (context_->gotFinish()) throw TestFailure("the design called $finish");
+  if (cycle_ > options_.max_cycles) {
+    throw TestFailure("watchdog: test exceeded " + std::to_string(options_.max_cycles) +
+                      " cycles");
+  }
+}
+
+void Harness::run(uint64_t cycles) {
+  for (uint64_t i = 0; i < cycles; ++i) cycle();
+}
+
+void Harness::observe() {
+  // random start values reach flops behind the reset synchronizer only at the first edge in
+  // reset, so the outputs are checked from the second cycle of the power-on reset.
+  const bool internal_reset = reset_low_ || (reset_seen_ && cycle_ < reset_rise_ + 2);
+  if (internal_reset && cycle_ >= 2) check_idle_outputs();
+  if (reset_low_) return;
+  apb_.observe(*dut_, cycle_);
+  memory_.observe(*dut_, cycle_);
+  monitor_.observe(*dut_, cycle_);
+  while (!monitor_.completed.empty()) {
+    scoreboard_.compare(monitor_.completed.front());
+    monitor_.completed.pop_front();
+  }
+}
+
+void Harness::drive() {
+  if (reset_low_) {
+    dut_->rst_n = 0;
+    dut_->apb_psel = 0;
+    dut_->apb_penable = 0;
+    dut_->axi_arready = 0;
+    dut_->axi_rvalid = 0;
+    dut_->res_ready = 0;
+    return;
+  }
+  apb_.drive(*dut_, cycle_);
+  memory_.drive(*dut_, cycle_);
+  monitor_.drive(*dut_, cycle_);
+}
+
+void Harness::check_idle_outputs() {
+  std::string held;
+  if (dut_->apb_pready) held += " apb_pready";
+  if (dut_->axi_arvalid) held += " axi_arvalid";
+  if (dut_->axi_rready) held += " axi_rready";
+  if (dut_->res_valid) held += " res_valid";
+  if (dut_->irq) held += " irq";
+  if (!held.empty()) fail("cycle " + std::to_string(cycle_) + ": high in reset:" + held);
+}
+
+void Harness::assert_reset() {
+  dut_->rst_n = 0;
+  reset_low_ = true;
+  dut_->apb_psel = 0;
+  dut_->apb_penable = 0;
+  dut_->axi_arready = 0;
+  dut_->axi_rvalid = 0;
+  dut_->res_ready = 0;
+  dut_->eval();
+
+  apb_.reset();
+  memory_.reset();
+  monitor_.reset();
+  scoreboard_.drop_pending();
+  window_ = Window();
+  poisoned_slots_ = 0;
+  pushed_ = scoreboard_.compared;
+  reset_mirror();
+}
+
+void Harness::release_reset(const ApbRequest* first_access) {
+  dut_->rst_n = 1;
+  reset_low_ = false;
+  reset_seen_ = true;
+  reset_rise_ = cycle_;
+  apb_.wait_allowed_until = cycle_ + 2;
+  if (first_access) apb_.start(*first_access, 0);
+  drive();
+  dut_->eval();
+}
+
+void Harness::power_on_reset() {
+  dut_->clk = 0;
+  dut_->test_en = 0;
+  dut_->rst_n = 1;
+  dut_->eval();
+  assert_reset();
+  run(8);
+  release_reset();
+  run(4);
+}
+
+// registers
+
+ApbResponse Harness::access(const ApbRequest& request) {
+  if (!dut_) throw TestFailure("the dry run has no design to access");
+  apb_.start(request);
+  for (int i = 0; !apb_.done(); ++i) {
+    if (i > 1000) throw TestFailure("APB access to " + hex(request.address) + " never completed");
+    cycle();
+  }
+  if (request.write) {
+    if (!apb_.response().slverr) mirror_[request.address & 0xFFC] = request.data;
+  }
+  return apb_.response();
+}
+
+uint32_t Harness::read(uint32_t address) {
+  ApbRequest request;
+  request.address = address;
+  const ApbResponse response = access(request);
+  if (response.slverr) fail("PSLVERR on a read of " + hex(address));
+  return response.data;
+}
+
+void Harness::write(uint32_t address, uint32_t data, uint8_t strobe) {
+  ApbRequest request;
+  request.write = true;
+  request.address = address;
+  request.data = data;
+  request.strobe = strobe;
+  if (access(request).slverr) fail("PSLVERR on a write of " + hex(data) + " to " + hex(address));
+}
+
+bool Harness::write_checked(uint32_t address, uint32_t data, bool expect_error) {
+  ApbRequest request;
+  request.write = true;
+  request.address = address;
+  request.data = data;
+  const bool error = access(request).slverr;
+  if (error != expect_error) {
+    fail(std::string(expect_error ? "no" : "unexpected") + " PSLVERR on a write to " +
+         hex(address));
+  }
+  return error;
+}
+
+void Harness::wait_status(uint32_t mask, uint32_t value, uint64_t limit) {
+  const uint64_t start = cycle_;
+  while ((status() & mask) != value) {
+    if (cycle_ - start > limit) {
+      throw TestFailure("watchdog: STATUS & " + hex(mask) + " never reached " + hex(value));
+    }
+    run(16);
+  }
+}
+
+void Harness::set_register(uint32_t address, uint32_t value) {
+  const auto found = mirror_.find(address);
+  if (found != mirror_.end() && found->second == value) return;
+  write(address, value);
+}
+
+void Harness::reset_mirror() {
+  mirror_.clear();
+  mirror_[reg::kOpC0] = 0xF;
+  mirror_[reg::kOpC6] = 0xF;
+  mirror_[reg::kOpC10] = 0xF;
+}
+
+// pictures
+
+const PictureSet& Harness::pictures(int bitdepth) {
+  auto found = picture_sets_.find(bitdepth);
+  if (found != picture_sets_.end()) return *found->second;
+  if (!clip_loaded_) throw TestFailure("the test needs --clip");
+
+  auto set = std::make_unique<PictureSet>();
+  set->bitdepth = bitdepth;
+  set->width = options_.width ? options_.width : clip_.width;
+  set->height = options_.height ? options_.height : clip_.height;
+  if (set->width > clip_.width || set->height > clip_.height) {
+    throw TestFailure("picture size exceeds the clip");
+  }
+  set->ref = convert_plane(clip_ref_, clip_.bitdepth, bitdepth, set->width, set->height);
+  set->cur = convert_plane(clip_cur_, clip_.bitdepth, bitdepth, set->width, set->height);
+
+  const uint64_t rounded = (stripe_bytes(set->height, bitdepth) + 31) & ~uint64_t(31);
+  const int pad = options_.pitch_pad >= 0 ? options_.pitch_pad : int(random_() % 4);
+  set->pitch = rounded + 32 * uint64_t(pad);
+  if (!next_base_) next_base_ = (uint64_t(1) << 39) + (random_() % 0x4000000) * 32;
+
+  const std::string suffix = std::to_string(bitdepth);
+  const altme::Plane* planes[2] = {&set->ref, &set->cur};
+  const std::string names[2] = {"ref" + suffix, "cur" + suffix};
+  for (int i = 0; i < 2; ++i) {
+    AxiRegion region;
+    region.name = names[i];
+    region.base = next_base_;
+    region.pitch = set->pitch;
+    region.row_bytes = bitdepth > 8 ? 20 : 16;
+    region.stripes = stripe_count(set->width);
+    region.rows = set->height;
+    region.bytes = to_stripes(*planes[i], bitdepth, set->pitch, random_);
+
+    // the stripe image must give back the plane
+    const altme::Plane back =
+        from_stripes(region.bytes.data(), set->width, set->height, bitdepth, set->pitch);
+    if (back.samples != planes[i]->samples) {
+      throw TestFailure("stripe conversion of " + names[i] + " does not round-trip");
+    }
+
+    next_base_ += ((region.bytes.size() + 31) & ~uint64_t(31)) + 32 * (random_() % 2048);
+    memory_.add_region(std::move(region));
+  }
+  set->ref_base = memory_.region(names[0])->base;
+  set->cur_base = memory_.region(names[1])->base;
+  set->ref_region = names[0];
+  set->cur_region = names[1];
+
+  const PictureSet& stored = *set;
+  picture_sets_[bitdepth] = std::move(set);
+  return stored;
+}
+
+// descriptors
+
+DescriptorSpec Harness::default_spec(int ctu_x, int ctu_y) {
+  DescriptorSpec spec;
+  spec.ctu_x = ctu_x;
+  spec.ctu_y = ctu_y;
+  spec.lambda = options_.lambda;
+  spec.mvp_x = options_.mvp_x;
+  spec.mvp_y = options_.mvp_y;
+  spec.cap = options_.cap;
+  spec.sizes = options_.sizes;
+  spec.size_sel = options_.size_sel;
+  spec.satd = options_.satd;
+  spec.half_quarter = options_.half_quarter;
+  spec.nostop = options_.nostop;
+  spec.bitdepth = options_.bitdepth ? options_.bitdepth : (clip_loaded_ ? clip_.bitdepth : 10);
+  if (options_.random_modes) randomize(&spec);
+  return spec;
+}
+
+void Harness::randomize(DescriptorSpec* spec) {
+  static const unsigned masks[] = {0x3, 0x6, 0x7, 0xB, 0xE, 0xF};
+  static const uint32_t lambdas[] = {0, 0x800, 0x10000, 0x4C000, 0x200000};
+  spec->sizes = masks[random_() % 6];
+  spec->lambda = lambdas[random_() % 5] + uint32_t(random_() % 0x800);
+  spec->mvp_x = int(random_() % 161) - 80;
+  spec->mvp_y = int(random_() % 161) - 80;
+  spec->cap = 1 + unsigned(random_() % options_.cap);
+  spec->satd = random_() & 1;
+  spec->half_quarter = random_() & 1;
+}
+
+std::vector<DescriptorSpec> Harness::parse_ctus(const std::string& text) {
+  const int bitdepth = options_.bitdepth ? options_.bitdepth : clip_.bitdepth;
+  const PictureSet& set = pictures(bitdepth);
+  const int columns = (set.width + 63) / 64;
+  const int rows = (set.height + 63) / 64;
+  std::vector<DescriptorSpec> specs;
+
+  std::stringstream items(text);
+  std::string item;
+  while (std::getline(items, item, ',')) {
+    if (item == "all") {
+      for (int y = 0; y < rows; ++y) {
+        for (int x = 0; x < columns; ++x) specs.push_back(default_spec(x, y));
+      }
+      continue;
+    }
+    const size_t colon = item.find(':');
+    if (colon == std::string::npos) throw TestFailure("bad ctu item " + item);
+    const std::string column = item.substr(0, colon);
+    const std::string row = item.substr(colon + 1);
+    int x0 = 0, x1 = columns - 1, y0 = 0, y1 = rows - 1;
+    if (column != "*") {
+      const size_t dash = column.find('-');
+      x0 = int(number(column.substr(0, dash)));
+      x1 = dash == std::string::npos ? x0 : int(number(column.substr(dash + 1)));
+    }
+    if (row != "*") {
+      const size_t dash = row.find('-');
+      y0 = int(number(row.substr(0, dash)));
+      y1 = dash == std::string::npos ? y0 : int(number(row.substr(dash + 1)));
+    }
+    for (int y = y0; y <= y1; ++y) {
+      for (int x = x0; x <= x1; ++x) specs.push_back(default_spec(x, y));
+    }
+  }
+  return specs;
+}
+
+std::vector<DescriptorSpec> Harness::parse_case(const std::string& path) {
+  std::ifstream file(path);
+  if (!file) throw TestFailure("cannot open case " + path);
+  std::vector<DescriptorSpec> specs;
+  std::string line;
+  while (std::getline(file, line)) {
+    const size_t hash = line.find('#');
+    if (hash != std::string::npos) line.resize(hash);
+    std::istringstream fields(line);
+    std::string x, y;
+    if (!(fields >> x >> y)) continue;
+    DescriptorSpec spec = default_spec(int(number(x)), int(number(y)));
+    std::string pair;
+    while (fields >> pair) {
+      const size_t equal = pair.find('=');
+      if (equal == std::string::npos) throw TestFailure("bad case field " + pair);
+      const std::string key = pair.substr(0, equal);
+      const std::string value = pair.substr(equal + 1);
+      if (key == "mvp") {
+        const size_t comma = value.find(',');
+        spec.mvp_x = int(number(value.substr(0, comma)));
+        spec.mvp_y = int(number(value.substr(comma + 1)));
+        continue;
+      }
+      const int64_t n = number(value);
+      if (key == "tag") spec.tag = int(n);
+      else if (key == "lambda") spec.lambda = uint32_t(n);
+      else if (key == "cap") spec.cap = unsigned(n);
+      else if (key == "sizes") spec.sizes = unsigned(n);
+      else if (key == "sel") spec.size_sel = int(n);
+      else if (key == "satd") spec.satd = n != 0;
+      else if (key == "hq") spec.half_quarter = n != 0;
+      else if (key == "nostop") spec.nostop = n != 0;
+      else if (key == "depth") spec.bitdepth = int(n);
+      else if (key == "width") spec.width = n;
+      else if (key == "height") spec.height = n;
+      else if (key == "pitch") spec.pitch = n;
+      else if (key == "ref_base") spec.ref_base = n;
+      else if (key == "cur_base") spec.cur_base = n;
+      else if (key == "pitch_add") spec.pitch_add = n;
+      else if (key == "ref_base_add") spec.ref_base_add = n;
+      else if (key == "cur_base_add") spec.cur_base_add = n;
+      else throw TestFailure("unknown case field " + key);
+    }
+    specs.push_back(spec);
+  }
+  return specs;
+}
+
+bool Harness::push(const DescriptorSpec& spec, PushMode mode) {
+  const PictureSet* set = &pictures(spec.bitdepth);
+  const uint64_t ref_base =
+      (spec.ref_base >= 0 ? uint64_t(spec.ref_base) : set->ref_base) + spec.ref_base_add;
+  const uint64_t cur_base =
+      (spec.cur_base >= 0 ? uint64_t(spec.cur_base) : set->cur_base) + spec.cur_base_add;
+  const uint64_t pitch = (spec.pitch >= 0 ? uint64_t(spec.pitch) : set->pitch) + spec.pitch_add;
+  const uint64_t width = spec.width >= 0 ? uint64_t(spec.width) : uint64_t(set->width);
+  const uint64_t height = spec.height >= 0 ? uint64_t(spec.height) : uint64_t(set->height);
+  const int tag = spec.tag >= 0 ? spec.tag : (tag_++ & 0xFFFF);
+
+  // register values in write order
+  const uint32_t address[] = {reg::kRefBaseLo, reg::kRefBaseHi, reg::kCurBaseLo, reg::kCurBaseHi,
+                              reg::kPitch,     reg::kPicSize,   reg::kCtuPos,    reg::kCtuTag,
+                              reg::kLambda,    reg::kMvp,       reg::kMode,      reg::kDebug};
+  uint32_t value[12];
+  value[0] = uint32_t(ref_base);
+  value[1] = uint32_t(ref_base >> 32) & 0xFF;
+  value[2] = uint32_t(cur_base);
+  value[3] = uint32_t(cur_base >> 32) & 0xFF;
+  value[4] = uint32_t(pitch);
+  value[5] = uint32_t(width & 0x3FFF) | uint32_t(height & 0x3FFF) << 16;
+  value[6] = uint32_t(spec.ctu_x & 0x7F) | uint32_t(spec.ctu_y & 0x7F) << 16;
+  value[7] = uint32_t(tag);
+  value[8] = spec.lambda & 0xFFFFFF;
+  value[9] = uint32_t(spec.mvp_x & 0xFFFF) | uint32_t(spec.mvp_y & 0xFFFF) << 16;
+  value[10] = (spec.sizes & 0xF) << reg::kSizesShift |
+              uint32_t(spec.size_sel & 3) << reg::kSizeSelShift |
+              (spec.cap & 0xFF) << reg::kCapShift | (spec.bitdepth == 10 ? reg::kBitdepth10 : 0) |
+              (spec.satd ? reg::kFmeSatd : 0) | (spec.half_quarter ? reg::kFmeHalfQuarter : 0);
+  value[11] = spec.nostop ? 1 : 0;
+
+  if (dry()) {
+    ExpectedCtu expected = expectation(set, value);
+    expected.index = pushed_++;
+    CtuRecord record = record_of(expected.result);
+    record.read_error = expected.read_error;
+    scoreboard_.flagged += record.read_error;
+    if (options_.verbose) scoreboard_.print(expected, record);
+    scoreboard_.check_invariants(expected, record);
+    ++scoreboard_.compared;
+    scoreboard_.pus_compared += int(record.pus.size());
+    return true;
+  }
+
+  // registers in a random order, unchanged ones left alone
+  int order[12];
+  for (int i = 0; i < 12; ++i) order[i] = i;
+  std::shuffle(order, order + 12, random_);
+  for (int i : order) set_register(address[i], value[i]);
+
+  if (mode == PushMode::kNormal && pushed_ - results() >= reg::kQueueDepth) {
+    wait_status(reg::kQueueFull, 0);
+  }
+
+  ApbRequest request;
+  request.write = true;
+  request.address = reg::kPush;
+  request.data = uint32_t(random_());
+  request.strobe = uint8_t(random_() & 0xF);
+  const bool refused = access(request).slverr;
+  if (mode == PushMode::kRefused) {
+    check(refused, "a push into a full queue completed without PSLVERR");
+    return !refused;
+  }
+  if (refused) {
+    fail("push " + std::to_string(pushed_) + " answered PSLVERR");
+    return false;
+  }
+
+  ExpectedCtu expected = expectation(set, value);
+  expected.index = pushed_++;
+  if (!first_push_cycle_) first_push_cycle_ = cycle_;
+  scoreboard_.expect(std::move(expected));
+  return true;
+}
+
+ExpectedCtu Harness::expectation(const PictureSet* set, const uint32_t* value) {
+  ExpectedCtu expected;
+  altme::Descriptor& d = expected.desc;
+  const uint64_t ref_base = value[0] | uint64_t(value[1]) << 32;
+  const uint64_t cur_base = value[2] | uint64_t(value[3]) << 32;
+  const uint64_t pitch = value[4];
+  const int width = int(value[5] & 0x3FFF);
+  const int height = int(value[5] >> 16);
+  const uint32_t mode = value[10];
+
+  d.ctu_x = int(value[6] & 0x7F);
+  d.ctu_y = int(value[6] >> 16);
+  d.tag = uint16_t(value[7]);
+  d.lambda = value[8];
+  d.mvp_x = int16_t(value[9] & 0xFFFF);
+  d.mvp_y = int16_t(value[9] >> 16);
+  const int size_sel = int(mode >> reg::kSizeSelShift) & 3;
+  static const uint32_t op_register[] = {0, reg::kOpC0, reg::kOpC6, reg::kOpC10};
+  d.mode.sizes = size_sel ? (mirror_[op_register[size_sel]] & 0xF) : (mode & 0xF);
+  d.mode.cap = (mode >> reg::kCapShift) & 0xFF;
+  d.mode.bitdepth10 = mode & reg::kBitdepth10;
+  d.mode.satd = mode & reg::kFmeSatd;
+  d.mode.half_quarter = mode & reg::kFmeHalfQuarter;
+  d.mode.nostop = value[11] & 1;
+
+  // validation rules of the descriptor queue
+  const uint64_t stripe = uint64_t(height) * (d.mode.bitdepth10 ? 20 : 16);
+  bool bad = __builtin_popcount(d.mode.sizes) < 2;
+  bad |= d.mode.cap == 0 || d.mode.cap > 240;
+  bad |= width == 0 || width > 8192 || width % 8 || height == 0 || height > 8192 || height % 8;
+  bad |= ref_base % 32 || cur_base % 32 || pitch % 32 || pitch < stripe;
+  bad |= 64 * d.ctu_x >= width || 64 * d.ctu_y >= height;
+  d.bad = bad;
+  if (bad) return expected;
+
+  if (ref_base != set->ref_base || cur_base != set->cur_base || pitch != set->pitch ||
+      width != set->width || height != set->height || d.mode.bitdepth10 != (set->bitdepth == 10)) {
+    throw TestFailure("a valid descriptor names picture registers the harness did not load");
+  }
+  expected.pictures = set;
+  expected.result = altme::run_ctu(set->cur, set->ref, d, kBuiltSizes);
+  expected.read_error = predict_read_error(value, set);
+
+  if (options_.check_passes) {
+    const altme::BlockMaps maps =
+        altme::block_maps(width, height, d.ctu_x, d.ctu_y, d.mode.sizes & kBuiltSizes);
+    const unsigned bound = 1 + (d.mode.cap - 1 + 15) / 16;
+    for (int size = 0; size < 4; ++size) {
+      const int n = 8 << size;
+      const int per_side = 64 / n;
+      for (int z = 0; z < per_side * per_side; ++z) {
+        if (!((maps.search[size] >> z) & 1)) continue;
+        int bx = 0, by = 0;
+        for (int bit = 0; bit < 3; ++bit) {
+          bx |= ((z >> (2 * bit)) & 1) << bit;
+          by |= ((z >> (2 * bit + 1)) & 1) << bit;
+        }
+        const altme::ImeResult ime = altme::tz_search(
+            set->cur, set->ref, 64 * d.ctu_x + n * bx, 64 * d.ctu_y + n * by, n, d);
+        if (ime.passes > bound || ime.charged > d.mode.cap) {
+          fail("model PU at (" + std::to_string(n * bx) + "," + std::to_string(n * by) +
+               ") of ctu (" + std::to_string(d.ctu_x) + "," + std::to_string(d.ctu_y) + ") took " +
+               std::to_string(ime.passes) + " passes and charged " + std::to_string(ime.charged));
+        }
+      }
+    }
+  }
+  return expected;
+}
+
+bool Harness::predict_read_error(const uint32_t* value, const PictureSet* set) {
+  const int ctu_x = int(value[6] & 0x7F);
+  const int ctu_y = int(value[6] >> 16);
+  const int first_stripe = 4 * ctu_x;
+  const int stripes = stripe_count(set->width);
+
+  Window next;
+  next.valid = true;
+  next.ref_base = set->ref_base;
+  next.pitch = set->pitch;
+  next.width = set->width;
+  next.height = set->height;
+  next.bitdepth10 = set->bitdepth == 10;
+  next.ctu_x = ctu_x;
+  next.ctu_y = ctu_y;
+  const bool continues = window_.valid && window_.ref_base == next.ref_base &&
+                         window_.pitch == next.pitch && window_.width == next.width &&
+                         window_.height == next.height && window_.bitdepth10 == next.bitdepth10 &&
+                         window_.ctu_y == ctu_y && window_.ctu_x + 1 == ctu_x;
+  window_ = next;
+
+  // window fetch, padded stripes outside the picture are written clean
+  for (int s = first_stripe + (continues ? 5 : -5); s <= first_stripe + 8; ++s) {
+    bool poisoned = false;
+    if (s >= 0 && s < stripes) {
+      for (auto& claim : claims_) {
+        if (!claim.claimed && claim.region == set->ref_region && claim.stripe == s) {
+          claim.claimed = true;
+          poisoned = true;
+        }
+      }
+    }
+    const uint64_t bit = uint64_t(1) << floor_mod(s, 18);
+    poisoned_slots_ = poisoned ? poisoned_slots_ | bit : poisoned_slots_ & ~bit;
+  }
+  bool flag = false;
+  for (int s = first_stripe - 5; s <= first_stripe + 8; ++s) {
+    flag |= (poisoned_slots_ >> floor_mod(s, 18)) & 1;
+  }
+
+  // current block
+  const int last_row = std::min(64 * ctu_y + 64, set->height) - 1;
+  for (auto& claim : claims_) {
+    if (claim.claimed || claim.region != set->cur_region) continue;
+    if (claim.stripe >= first_stripe && claim.stripe < std::min(first_stripe + 4, stripes) &&
+        claim.row >= 64 * ctu_y && claim.row <= last_row) {
+      claim.claimed = true;
+      flag = true;
+    }
+  }
+  return flag;
+}
+
+void Harness::add_error(const std::string& text) {
+  std::vector<std::string> parts;
+  std::stringstream fields(text);
+  std::string part;
+  while (std::getline(fields, part, ':')) parts.push_back(part);
+  if (parts.size() < 2) throw TestFailure("bad error target " + text);
+
+  const bool reference = parts[0].compare(0, 3, "ref") == 0;
+  const bool current = parts[0].compare(0, 3, "cur") == 0;
+  if (!reference && !current) throw TestFailure("bad error target " + text);
+  const int bitdepth = parts[0].size() > 3
+                           ? int(number(parts[0].substr(3)))
+                           : (options_.bitdepth ? options_.bitdepth : clip_.bitdepth);
+  const PictureSet& set = pictures(bitdepth);
+  const AxiRegion* region = memory_.region(reference ? set.ref_region : set.cur_region);
+
+  AxiErrorTarget target;
+  target.label = text;
+  target.region = region->name;
+  target.stripe = int(number(parts[1]));
+  size_t next = 2;
+  int row = -1;
+  if (current) {
+    if (parts.size() < 3) throw TestFailure("a current-picture error target needs a row");
+    row = int(number(parts[2]));
+    next = 3;
+  }
+  for (; next < parts.size(); ++next) {
+    if (parts[next] == "one") target.all_beats = false;
+    else if (parts[next] == "all") target.all_beats = true;
+    else if (parts[next] == "slverr") target.resp = 2;
+    else if (parts[next] == "decerr") target.resp = 3;
+    else throw TestFailure("bad error target option " + parts[next]);
+  }
+
+  // stripes next to the picture edge may also be read to pad the window
+  if (reference && (target.stripe < 1 || target.stripe > region->stripes - 2)) {
+    throw TestFailure("reference error target " + text + " must name an interior stripe");
+  }
+  if (target.stripe < 0 || target.stripe >= region->stripes || row >= region->rows) {
+    throw TestFailure("error target " + text + " lies outside the picture");
+  }
+  const uint64_t stripe_start = region->base + uint64_t(target.stripe) * region->pitch;
+  target.first = stripe_start + (row >= 0 ? uint64_t(row) * region->row_bytes : 0);
+  target.last = row >= 0 ? target.first + region->row_bytes
+                         : stripe_start + uint64_t(region->rows) * region->row_bytes;
+  memory_.add_error(target);
+
+  ErrorClaim claim;
+  claim.region = region->name;
+  claim.stripe = target.stripe;
+  claim.row = row;
+  claims_.push_back(claim);
+}
+
+void Harness::drain(uint64_t limit) {
+  const uint64_t start = cycle_;
+  while (scoreboard_.pending() > 0) {
+    cycle();
+    const uint64_t active = std::max({memory_.last_activity, monitor_.last_activity, start});
+    if (cycle_ - active > options_.idle_limit) {
+      throw TestFailure("watchdog: no AXI or result traffic for " +
+                        std::to_string(options_.idle_limit) + " cycles with " +
+                        std::to_string(scoreboard_.pending()) + " CTUs outstanding");
+    }
+    if (limit && cycle_ - start > limit) {
+      throw TestFailure("watchdog: " + std::to_string(scoreboard_.pending()) +
+                        " CTUs outstanding after " + std::to_string(limit) + " cycles");
+    }
+  }
+}
+
+void Harness::quiet(uint64_t cycles) {
+  const uint64_t bursts = memory_.bursts_accepted;
+  const uint64_t beats = monitor_.beats;
+  run(cycles);
+  check(memory_.bursts_accepted == bursts, "bursts issued while the block should be quiet");
+  check(monitor_.beats == beats, "result beats sent while the block should be quiet");
+}
+
+bool Harness::finish() {
+  if (!dry() && scoreboard_.pending()) {
+    fail(std::to_string(scoreboard_.pending()) + " pushed CTUs never streamed out");
+  }
+  if (!dry() && monitor_.in_ctu()) fail("the stream stopped inside a CTU");
+
+  for (size_t i = 0; i < claims_.size(); ++i) {
+    const AxiErrorTarget& target = memory_.error_targets()[i];
+    if (dry()) continue;
+    if (target.fired && !claims_[i].claimed) {
+      fail("error target " + target.label + " hit a burst at " + hex(target.fired_address) +
+           " that no pushed CTU should fetch");
+    }
+    if (!target.fired && claims_[i].claimed) {
+      fail("error target " + target.label + " was never read");
+    }
+  }
+
+  const auto& comparisons = scoreboard_;
+  std::printf("ctus %d compared, %d PU records, %d flagged, %d mismatched\n",
+              comparisons.compared, comparisons.pus_compared, comparisons.flagged,
+              comparisons.mismatched);
+  if (!dry()) {
+    std::printf("axi %llu bursts, %llu beats, %d most outstanding, %llu error bursts, %llu gap"
+                " reads\n",
+                static_cast<unsigned long long>(memory_.bursts_accepted),
+                static_cast<unsigned long long>(memory_.beats_sent), memory_.max_outstanding,
+                static_cast<unsigned long long>(memory_.error_bursts),
+                static_cast<unsigned long long>(memory_.gap_reads));
+    const auto& last = scoreboard_.last_cycles;
+    if (!last.empty() && first_push_cycle_) {
+      const double total = double(last.back() - first_push_cycle_) / double(last.size());
+      std::printf("cycles per ctu %.0f over %zu ctus from the first push", total, last.size());
+      if (last.size() > 1) {
+        const double steady = double(last.back() - last.front()) / double(last.size() - 1);
+        std::printf(", %.0f between last beats", steady);
+        if (options_.cycles_per_ctu_limit > 0 && steady > options_.cycles_per_ctu_limit) {
+          fail("cycles per CTU " + std::to_string(steady) + " above the target " +
+               std::to_string(options_.cycles_per_ctu_limit));
+        }
+      }
+      std::printf("\n");
+    }
+    std::printf("simulated %llu cycles\n", static_cast<unsigned long long>(cycle_));
+  }
+
+  std::vector<std::string> all;
+  for (const auto& text : apb_.faults) all.push_back("apb: " + text);
+  for (const auto& text : memory_.faults) all.push_back("axi: " + text);
+  for (const auto& text : monitor_.faults) all.push_back("result: " + text);
+  for (const auto& text : scoreboard_.failures) all.push_back("scoreboard: " + text);
+  for (const auto& text : failures_) all.push_back(text);
+  for (const auto& text : all) std::printf("error: %s\n", text.c_str());
+  return all.empty();
+}

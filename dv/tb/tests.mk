@@ -1,0 +1,133 @@
+# top-level harness, clips and tests
+
+TOP_CLIP_LIST := dv/tests/cases/clips.txt
+TOP_CLIPS := $(BUILD)/clips/done
+TOP_CASES := dv/tests/cases
+TOP_MODEL := $(BUILD)/top/top
+
+top_TOP := alt_me_top
+top_SOURCES := -F rtl/alt_me.f $(sort $(wildcard dv/sva/*.sv))
+top_HARNESS := $(abspath $(wildcard dv/tb/*.cpp) dv/model/alt_me_model.cpp)
+top_CFLAGS := -I$(ROOT)/dv/tb -I$(ROOT)/dv/model
+$(eval $(call sim_model,top))
+
+# a failed generation leaves no stamp, so every test that needs a clip fails
+$(TOP_CLIPS): $(TOP_CLIP_LIST) dv/tests/make_clips.sh
+	@mkdir -p $(BUILD)/clips
+	@echo "clips from $(TOP_CLIP_LIST)"
+	@if dv/tests/make_clips.sh $(TOP_CLIP_LIST) $(BUILD)/clips > $(BUILD)/clips/log 2>&1; \
+	then touch $@; else echo "clips did not generate"; cat $(BUILD)/clips/log; fi
+
+.PHONY: clips
+clips: $(TOP_CLIPS)
+
+# registers and control
+top_regs_reset_ARGS := --test regs_reset
+top_regs_access_ARGS := --test regs_access
+top_irq_counters_ARGS := --test irq_counters --clip mandel8 --cap 16
+top_queue_full_ARGS := --test queue_full --clip mandel8 --cap 16
+top_shadow_ARGS := --test shadow --clip zoom10 --cap 32
+top_quiesce_ARGS := --test quiesce --clip mandel10 --cap 16
+top_reset_traffic_ARGS := --test reset_traffic --clip mpan10 --cap 24
+top_reset_traffic_SEED := 3
+top_invalid_middle_ARGS := --test run --clip pan10 --cap 24 --case $(TOP_CASES)/invalid_middle.ctus
+top_invalid_row_break_ARGS := --test run --clip pan10 --cap 24 \
+	--case $(TOP_CASES)/invalid_row_break.ctus
+
+# bit-exact against the model
+top_exact_pan10_sad_ARGS := --test run --clip pan10 --ctus 0-3:1 --cap 48 --mvp 8,-4
+top_exact_pan8_satd_hq_ARGS := --test run --clip pan8 --ctus 1-3:0 --cap 48 --satd --hq \
+	--lambda 0x24000
+top_exact_mpan10_satd_ARGS := --test run --clip mpan10 --ctus 0-2:2 --cap 64 --satd
+top_exact_mpan8_sad_hq_ARGS := --test run --clip mpan8 --ctus 1-3:1 --cap 64 --hq --mvp -3,5
+top_exact_mandel10_satd_hq_ARGS := --test run --clip mandel10 --ctus 0-1:0 --cap 40 --satd --hq
+top_exact_mandel8_sad_ARGS := --test run --clip mandel8 --ctus 2-3:2 --cap 40 --lambda 0
+top_mode_change_ARGS := --test run --clip mpan10 --case $(TOP_CASES)/mode_change.ctus
+top_random_modes_ARGS := --test run --clip grain10 --ctus 1-4:2 --cap 64 --random-modes
+top_random_modes_SEED := 5
+
+# picture edges and content corners
+top_edge_partial_ARGS := --test run --clip mpan10 --size 304x176 --ctus 4:0-1,2-4:2 --cap 32
+top_edge_narrow_ARGS := --test run --clip pan10 --size 208x112 --ctus 3:0,0-3:1 --cap 32 --satd
+top_corners_ARGS := --test run --clip zoom10 --cap 48 --case $(TOP_CASES)/corners.ctus
+top_flat_lambda0_ARGS := --test run --clip flat10 --ctus 0-2:0 --cap 64 --lambda 0
+top_flat_mvp_ARGS := --test run --clip flat8 --ctus 0-2:1 --cap 64 --lambda 0x40000 \
+	--mvp 13,-7 --satd
+top_noise_full10_ARGS := --test run --clip noise10 --ctus 1-3:1 --cap 48 --lambda 0xFFFFFF \
+	--mvp -32768,32767
+top_noise_full10_satd_ARGS := --test run --clip noise10 --ctus 2-4:2 --cap 48 --satd --hq
+
+# backpressure, memory and picture shapes
+top_backpressure_ARGS := --test run --clip mpan10 --ctus 0-4:1 --cap 8 --satd --zero-latency \
+	--res-ready 8 --res-stall 20 --apb-gap 0
+top_slow_memory_ARGS := --test run --clip pan10 --ctus 0-4:0 --cap 24 --latency 150:200 \
+	--arready 20 --rvalid 25
+top_tiny_picture_ARGS := --test run --clip pan10 --size 16x16 --ctus 0:0 --cap 64
+top_strip_row_ARGS := --test run --clip pan10 --size 320x16 --ctus 0-4:0 --cap 32 --satd
+top_strip_column_ARGS := --test run --clip pan10 --size 16x176 --ctus 0:0-2 --cap 32 --hq
+top_tight_pitch_ARGS := --test run --clip mpan8 --ctus all --cap 16 --pitch-pad 0 --random-modes
+top_tight_pitch_SEED := 9
+
+# read errors
+top_read_errors_ARGS := --test run --clip pan10 --ctus 0-3:0,0-3:1 --cap 24 \
+	--error ref:10 --error cur:5:70:one
+top_read_errors_decerr_ARGS := --test run --clip mpan8 --ctus 0-3:1 --cap 24 \
+	--error ref:6:one:decerr --error cur:9:100 --error cur:3:64:one:decerr
+
+# review cases
+top_r2_runs_ARGS := --test run --clip grain10 --ctus 0-4:0,0-4:1 --cap 32 --res-ready 90
+top_r3_fme_race_ARGS := --test run --clip mpan10 --ctus 0-4:1 --cap 1 --satd --zero-latency \
+	--res-ready 100 --res-stall 0
+top_r4_edge_walk_ARGS := --test run --clip beyond64 --ctus 1-3:1 --cap 240 --lambda 0x4000 \
+	--check-passes
+top_r4_edge_near_ARGS := --test run --clip edge64 --ctus 1-2:1 --cap 240 --satd --hq \
+	--check-passes
+top_r11_nostop_ARGS := --test run --clip noise10 --cur-frame 0 --ctus 0-3:1 --cap 240 --nostop \
+	--res-ready 100 --res-stall 0 --cycles-per-ctu-limit 3900
+top_r11_nostop_SEED := 11
+
+TOP_TESTS := top_regs_reset top_regs_access top_irq_counters top_queue_full top_shadow \
+	top_quiesce top_reset_traffic top_invalid_middle top_invalid_row_break \
+	top_exact_pan10_sad top_exact_pan8_satd_hq top_exact_mpan10_satd top_exact_mpan8_sad_hq \
+	top_exact_mandel10_satd_hq top_exact_mandel8_sad top_mode_change top_random_modes \
+	top_edge_partial top_edge_narrow top_corners top_flat_lambda0 top_flat_mvp \
+	top_noise_full10 top_noise_full10_satd top_backpressure top_slow_memory top_tiny_picture \
+	top_strip_row top_strip_column top_tight_pitch top_read_errors top_read_errors_decerr \
+	top_r2_runs top_r3_fme_race top_r4_edge_walk top_r4_edge_near top_r11_nostop
+
+$(foreach test,$(TOP_TESTS),$(eval $(test)_ARGS += --name $(test) \
+	--seed $$(or $$($(test)_SEED),1)))
+$(foreach test,$(TOP_TESTS),$(eval $(call sim_test,$(test),top)))
+$(addprefix test-,$(TOP_TESTS)): | $(TOP_CLIPS)
+
+# whole frames of every clip, outside CI
+TOP_LONG_RESULTS := $(BUILD)/results-long.txt
+TOP_LONG_RUNS := \
+	"pan10 --ctus all --cap 240 --satd" \
+	"pan8 --ctus all --cap 240 --hq" \
+	"mpan10 --ctus all --cap 240 --satd --hq" \
+	"mpan8 --ctus all --cap 128" \
+	"mandel10 --ctus all --cap 240 --lambda 0x30000" \
+	"mandel8 --ctus all --cap 240 --satd" \
+	"zoom10 --ctus all --cap 240 --hq" \
+	"noise10 --ctus all --cap 240 --satd" \
+	"grain10 --ctus all --cap 240 --random-modes" \
+	"edge64 --ctus all --cap 240 --check-passes" \
+	"beyond64 --ctus all --cap 240 --satd --check-passes" \
+	"flat10 --ctus all --cap 240 --lambda 0x10000 --mvp 5,9" \
+	"pan10 --ctus all --cap 240 --ref-frame 1 --cur-frame 2 --random-modes" \
+	"noise10 --cur-frame 0 --ctus all --cap 240 --nostop --res-ready 100 --res-stall 0"
+
+.PHONY: test-long
+test-long: $(TOP_MODEL) $(TOP_CLIPS)
+	@rm -f $(TOP_LONG_RESULTS); mkdir -p $(BUILD)/tests-long; index=0; \
+	for run in $(TOP_LONG_RUNS); do \
+		index=$$((index + 1)); name=top_long_$$index; log=$(BUILD)/tests-long/$$name.log; \
+		if $(TOP_MODEL) --test run --name $$name --seed $$index --clip $$run \
+			--max-cycles 200000000 $(call SIM_RANDOM_START,$$index) > $$log 2>&1; \
+		then result=PASS; else result=FAIL; fi; \
+		echo "$$result $$name ($$run)" | tee -a $(TOP_LONG_RESULTS); \
+	done; \
+	passed=$$(grep -c '^PASS ' $(TOP_LONG_RESULTS) || true); \
+	failed=$$(grep -c '^FAIL ' $(TOP_LONG_RESULTS) || true); \
+	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
