@@ -1,7 +1,7 @@
 module alt_me_ctu_ctrl
   import alt_me_pkg::*;
 #(
-    parameter logic [Engines-1:0] EnginesPresent = 8'b0011_0000
+    parameter logic [Engines-1:0] EnginesPresent = '1
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
@@ -230,7 +230,7 @@ module alt_me_ctu_ctrl
   end
 
   // only the sizes whose engines are built compete
-  assign sizes_p1 = desc_p1_q.mode.sizes & SizesBuilt;
+  assign sizes_p1 = desc_p1_q.mode.sizes;
 
   alt_me_ctu_maps u_maps (
       .clk                 (clk),
@@ -539,9 +539,9 @@ module alt_me_ctu_ctrl
     slot_job_next.engine.mvp_x = desc_p3_q.mvp_x;
     slot_job_next.engine.mvp_y = desc_p3_q.mvp_y;
     slot_job_next.engine.mode = desc_p3_q.mode;
-    slot_job_next.engine.mode.sizes = desc_p3_q.mode.sizes & SizesBuilt;
+    slot_job_next.engine.mode.sizes = desc_p3_q.mode.sizes;
     slot_job_next.engine.search = search_p3;
-    slot_job_next.sizes = desc_p3_q.mode.sizes & SizesBuilt;
+    slot_job_next.sizes = desc_p3_q.mode.sizes;
     slot_job_next.in_picture = inside_p3;
     slot_job_next.win_mask = plan_p3_q.win_mask;
   end

@@ -1,7 +1,7 @@
 module alt_me_part_tables
   import alt_me_pkg::*;
 #(
-    parameter logic [Engines-1:0] EnginesPresent = 8'b0011_0000
+    parameter logic [Engines-1:0] EnginesPresent = '1
 ) (
     input logic clk,
 

@@ -70,8 +70,6 @@ package alt_me_pkg;
 
   typedef logic [3:0] size_mask_t;
 
-  localparam size_mask_t SizesBuilt = 4'b0010;
-
   // mode word as software writes it
   typedef enum logic [1:0] {
     SizeSelExplicit = 2'd0,
@@ -271,14 +269,6 @@ package alt_me_pkg;
 
   function automatic int unsigned engine_part(input int unsigned engine);
     return engine < 4 ? engine : engine < 6 ? engine - 4 : 0;
-  endfunction
-
-  function automatic logic [Engines-1:0] engines_present(input size_mask_t sizes);
-    logic [Engines-1:0] present;
-    for (int unsigned engine = 0; engine < Engines; engine++) begin
-      present[engine] = sizes[engine_size_code(engine)];
-    end
-    return present;
   endfunction
 
   // tie order: cost, then |x|+|y|, then y, then x

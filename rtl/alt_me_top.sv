@@ -41,8 +41,6 @@ module alt_me_top
     output logic res_last
 );
 
-  localparam logic [Engines-1:0] EnginesPresent = engines_present(SizesBuilt);
-
   logic rst_sync_n;
 
   // job and register unit
@@ -112,9 +110,7 @@ module alt_me_top
       .irq(irq)
   );
 
-  alt_me_ctu_ctrl #(
-      .EnginesPresent(EnginesPresent)
-  ) u_ctu_ctrl (
+  alt_me_ctu_ctrl u_ctu_ctrl (
       .clk(clk),
       .rst_n(rst_sync_n),
       .regs_ctrl_desc_valid(regs_ctrl_desc_valid),
@@ -177,74 +173,68 @@ module alt_me_top
     localparam int unsigned N = engine_pu_size(e);
     localparam int unsigned Part = engine_part(e);
 
-    if (EnginesPresent[e]) begin : g_present
-      me_win_rd_t [WinBanks-1:0] eng_win_rd;
-      logic [WinBanks-1:0][(N+8)*SampleWidth-1:0] win_eng_data;
-      me_cur_rd_t eng_cur_rd;
-      logic [N*SampleWidth-1:0] cur_eng_data;
-      me_cur_rd_t fme_cur_rd;
-      logic [N*SampleWidth-1:0] cur_fme_data;
+    // an 8x8 engine reaches only the window rows around its quadrant
+    localparam int unsigned RowFirst = N == 8 ? alt_me_tz_pkg::quadrant_row_first(Part) : 0;
+    localparam int unsigned RowCount = N == 8 ? alt_me_tz_pkg::quadrant_row_count() : WinRows;
 
-      alt_me_win_store #(
-          .N(N)
-      ) u_win_store (
-          .clk(clk),
-          .rst_n(rst_sync_n),
-          .fetch_win_wr_valid(fetch_win_wr_valid),
-          .fetch_win_wr(fetch_win_wr),
-          .eng_win_rd(eng_win_rd),
-          .win_eng_data(win_eng_data)
-      );
+    me_win_rd_t [WinBanks-1:0] eng_win_rd;
+    logic [WinBanks-1:0][(N+8)*SampleWidth-1:0] win_eng_data;
+    me_cur_rd_t eng_cur_rd;
+    logic [N*SampleWidth-1:0] cur_eng_data;
+    me_cur_rd_t fme_cur_rd;
+    logic [N*SampleWidth-1:0] cur_fme_data;
 
-      alt_me_cur_store #(
-          .N(N)
-      ) u_cur_store (
-          .clk(clk),
-          .rst_n(rst_sync_n),
-          .fetch_cur_wr_valid(fetch_cur_wr_valid),
-          .fetch_cur_wr(fetch_cur_wr),
-          .eng_cur_rd(eng_cur_rd),
-          .cur_eng_data(cur_eng_data),
-          .fme_cur_rd(fme_cur_rd),
-          .cur_fme_data(cur_fme_data)
-      );
+    alt_me_win_store #(
+        .N(N),
+        .RowFirst(RowFirst),
+        .RowCount(RowCount)
+    ) u_win_store (
+        .clk(clk),
+        .rst_n(rst_sync_n),
+        .fetch_win_wr_valid(fetch_win_wr_valid),
+        .fetch_win_wr(fetch_win_wr),
+        .eng_win_rd(eng_win_rd),
+        .win_eng_data(win_eng_data)
+    );
 
-      alt_me_cluster #(
-          .N(N),
-          .Part(Part)
-      ) u_cluster (
-          .clk(clk),
-          .rst_n(rst_sync_n),
-          .test_en(test_en),
-          .ctrl_eng_start_valid(ctrl_eng_start_valid),
-          .ctrl_eng_job(ctrl_eng_job),
-          .eng_ctrl_win_release_valid(eng_ctrl_win_release_valid[e]),
-          .eng_ctrl_win_release_slot(eng_ctrl_win_release_slot[e]),
-          .eng_ctrl_done_valid(eng_ctrl_done_valid[e]),
-          .eng_ctrl_done_slot(eng_ctrl_done_slot[e]),
-          .eng_win_rd(eng_win_rd),
-          .win_eng_data(win_eng_data),
-          .eng_cur_rd(eng_cur_rd),
-          .cur_eng_data(cur_eng_data),
-          .fme_cur_rd(fme_cur_rd),
-          .cur_fme_data(cur_fme_data),
-          .fme_part_result_valid(fme_part_result_valid[e]),
-          .fme_part_result(fme_part_result[e])
-      );
-    end else begin : g_absent
-      // engines of sizes not yet built never take a ctu
-      assign eng_ctrl_win_release_valid[e] = 1'b0;
-      assign eng_ctrl_win_release_slot[e] = 1'b0;
-      assign eng_ctrl_done_valid[e] = 1'b0;
-      assign eng_ctrl_done_slot[e] = 1'b0;
-      assign fme_part_result_valid[e] = 1'b0;
-      assign fme_part_result[e] = '0;
-    end
+    alt_me_cur_store #(
+        .N(N)
+    ) u_cur_store (
+        .clk(clk),
+        .rst_n(rst_sync_n),
+        .fetch_cur_wr_valid(fetch_cur_wr_valid),
+        .fetch_cur_wr(fetch_cur_wr),
+        .eng_cur_rd(eng_cur_rd),
+        .cur_eng_data(cur_eng_data),
+        .fme_cur_rd(fme_cur_rd),
+        .cur_fme_data(cur_fme_data)
+    );
+
+    alt_me_cluster #(
+        .N(N),
+        .Part(Part)
+    ) u_cluster (
+        .clk(clk),
+        .rst_n(rst_sync_n),
+        .test_en(test_en),
+        .ctrl_eng_start_valid(ctrl_eng_start_valid),
+        .ctrl_eng_job(ctrl_eng_job),
+        .eng_ctrl_win_release_valid(eng_ctrl_win_release_valid[e]),
+        .eng_ctrl_win_release_slot(eng_ctrl_win_release_slot[e]),
+        .eng_ctrl_done_valid(eng_ctrl_done_valid[e]),
+        .eng_ctrl_done_slot(eng_ctrl_done_slot[e]),
+        .eng_win_rd(eng_win_rd),
+        .win_eng_data(win_eng_data),
+        .eng_cur_rd(eng_cur_rd),
+        .cur_eng_data(cur_eng_data),
+        .fme_cur_rd(fme_cur_rd),
+        .cur_fme_data(cur_fme_data),
+        .fme_part_result_valid(fme_part_result_valid[e]),
+        .fme_part_result(fme_part_result[e])
+    );
   end
 
-  alt_me_partition #(
-      .EnginesPresent(EnginesPresent)
-  ) u_partition (
+  alt_me_partition u_partition (
       .clk(clk),
       .rst_n(rst_sync_n),
       .ctrl_part_job_valid(ctrl_part_job_valid),

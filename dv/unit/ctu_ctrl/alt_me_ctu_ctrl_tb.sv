@@ -420,7 +420,7 @@ module alt_me_ctu_ctrl_tb #(
         ctu.engine_done_edge[engine] = -1;
       end
       block_maps(int'(desc.picture.width), int'(desc.picture.height), int'(desc.ctu_x),
-                 int'(desc.ctu_y), desc.mode.sizes & SizesBuilt, ctu.in_picture, ctu.search);
+                 int'(desc.ctu_y), desc.mode.sizes, ctu.in_picture, ctu.search);
       ctus.push_back(ctu);
       continue_by_tag[int'(desc.tag)] = ctu.continues;
       entry.k = k;
@@ -578,7 +578,7 @@ module alt_me_ctu_ctrl_tb #(
     expected.mvp_x = ctus[k].desc.mvp_x;
     expected.mvp_y = ctus[k].desc.mvp_y;
     expected.mode = ctus[k].desc.mode;
-    expected.mode.sizes = ctus[k].desc.mode.sizes & SizesBuilt;
+    expected.mode.sizes = ctus[k].desc.mode.sizes;
     expected.search = ctus[k].search;
     if (job != expected) begin
       fail($sformatf(
@@ -654,7 +654,7 @@ module alt_me_ctu_ctrl_tb #(
       expected.tag = ctus[k].desc.tag;
       expected.ctu_x = ctus[k].desc.ctu_x;
       expected.ctu_y = ctus[k].desc.ctu_y;
-      expected.sizes = ctus[k].desc.mode.sizes & SizesBuilt;
+      expected.sizes = ctus[k].desc.mode.sizes;
       expected.in_picture = ctus[k].in_picture;
       expected.search = ctus[k].search;
       if (job != expected) begin
