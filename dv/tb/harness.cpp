@@ -33,8 +33,7 @@ Harness::Harness(const Options& options, VerilatedContext* context)
       context_(context),
       apb_(options.apb_gap, options.seed * 7 + 1),
       memory_(options.axi, options.seed * 7 + 2),
-      monitor_(options.result, options.seed * 7 + 3),
-      scoreboard_(kBuiltSizes) {
+      monitor_(options.result, options.seed * 7 + 3) {
   scoreboard_.verbose = options_.verbose;
   if (!options_.dry_run) dut_.reset(new Valt_me_top(context_));
   if (!options_.clip.empty()) {
@@ -526,12 +525,12 @@ ExpectedCtu Harness::expectation(const PictureSet* set, const uint32_t* value) {
     throw TestFailure("a valid descriptor names picture registers the harness did not load");
   }
   expected.pictures = set;
-  expected.result = altme::run_ctu(set->cur, set->ref, d, kBuiltSizes);
+  expected.result = altme::run_ctu(set->cur, set->ref, d);
   expected.read_error = predict_read_error(value, set);
 
   if (options_.check_passes) {
     const altme::BlockMaps maps =
-        altme::block_maps(width, height, d.ctu_x, d.ctu_y, d.mode.sizes & kBuiltSizes);
+        altme::block_maps(width, height, d.ctu_x, d.ctu_y, d.mode.sizes);
     const unsigned bound = 1 + (d.mode.cap - 1 + 15) / 16;
     for (int size = 0; size < 4; ++size) {
       const int n = 8 << size;

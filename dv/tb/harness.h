@@ -16,9 +16,6 @@
 #include "scoreboard.h"
 #include "verilated.h"
 
-// sizes whose engines this landing builds, as the model's built argument
-constexpr unsigned kBuiltSizes = 0x2;
-
 struct Options {
   std::string test = "run";
   std::string name;

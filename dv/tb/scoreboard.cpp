@@ -147,7 +147,6 @@ void Scoreboard::check_invariants(const ExpectedCtu& expected, const CtuRecord& 
     const std::string where = name + ": PU " + std::to_string(i) + " " + describe(pu);
     evaluated_sum += pu.evaluated;
 
-    if (!((built_ >> pu.size) & 1)) fail(where + " has a size that is not built");
     if (std::abs(pu.mv_x) > 256 || std::abs(pu.mv_y) > 256) fail(where + " lies outside +-256");
     if (pu.evaluated > pu.charged || pu.charged > desc.mode.cap) {
       fail(where + " breaks evaluated <= charged <= cap " + std::to_string(desc.mode.cap));

@@ -33,7 +33,6 @@ CtuRecord record_of(const altme::CtuResult& result);
 
 class Scoreboard {
  public:
-  explicit Scoreboard(unsigned built) : built_(built) {}
 
   bool verbose = false;
   void print(const ExpectedCtu& expected, const CtuRecord& record) const;
@@ -59,7 +58,6 @@ class Scoreboard {
   std::vector<uint64_t> last_cycles;
 
  private:
-  unsigned built_;
   std::deque<ExpectedCtu> pending_;
   size_t failure_count_ = 0;
 };
