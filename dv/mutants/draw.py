@@ -18,7 +18,9 @@ TABLE_HEAD = [
     "# Deliberate test bugs. Every row is a one-line fault that dv/mutants/run.sh applies to a",
     "# copy of the tree under build/mutants, never to the product. Lines are drawn by",
     "# dv/mutants/draw.py with shuf from the seed in dv/mutants/seed. A row leaves the table only",
-    "# if it does not build or its line is gone, and later draws only append rows.",
+    "# if it does not build or its line is gone, and later draws only append rows. A row whose",
+    "# text has moved to exactly one other line of its file is re-anchored there, and when the",
+    "# text is on no line or on several, the line is gone.",
 ]
 COLUMNS = ["id", "file", "line", "unit", "class", "operator", "old", "new", "test"]
 
@@ -571,21 +573,26 @@ def pick(seed, key, options):
 
 
 def read_table():
-    rows, draws = [], 0
+    """Rows, the number of draws so far and every id ever given, including rows that left."""
+    rows, draws, ids = [], 0, set()
     if not os.path.exists(TABLE):
-        return rows, draws
+        return rows, draws, ids
     with open(TABLE) as table:
         for line in table:
             line = line.rstrip("\n")
             if line.startswith("# draw "):
                 draws += 1
+            left = re.match(r"^# (M\d+) left the table", line)
+            if left:
+                ids.add(left.group(1))
             if not line or line.startswith("#"):
                 continue
             fields = line.split("\t")
             if fields[0] == "id":
                 continue
             rows.append(dict(zip(COLUMNS, fields)))
-    return rows, draws
+            ids.add(fields[0])
+    return rows, draws, ids
 
 
 def main():
@@ -593,6 +600,8 @@ def main():
     parser.add_argument("--units", required=True,
                         help="comma-separated units whose own tests pass")
     parser.add_argument("--count", type=int, required=True, help="lines to draw")
+    parser.add_argument("--kind", choices=("control", "datapath"),
+                        help="draw every line from this class instead of half from each")
     parser.add_argument("--list", action="store_true",
                         help="print the candidate lines and write nothing")
     arguments = parser.parse_args()
@@ -610,7 +619,7 @@ def main():
         if TESTBENCH[unit] not in tests:
             sys.exit(f"draw: unit {unit} has no tests")
 
-    rows, draws = read_table()
+    rows, draws, ids = read_table()
     taken = {(row["file"], row["old"]) for row in rows}
 
     # candidate lines of the chosen units
@@ -621,8 +630,14 @@ def main():
         if unit not in units:
             continue
         relative = f"rtl/{name}"
-        for number, raw, kind, mutations in candidates(os.path.join(ROOT, relative)):
+        found = candidates(os.path.join(ROOT, relative))
+        with open(os.path.join(ROOT, relative)) as source:
+            texts = [line.strip() for line in source.read().split("\n")]
+        for number, raw, kind, mutations in found:
             if (relative, raw.strip()) in taken:
+                continue
+            # a row is found again by its text, so the text must be on one line only
+            if texts.count(raw.strip()) > 1:
                 continue
             key = f"{relative}:{number}"
             pools[kind].append(key)
@@ -636,16 +651,22 @@ def main():
                 print(f"{kind}\t{unit}\t{key}\t{','.join(operators)}\t{raw.strip()}")
         return
 
-    # half control, half datapath
+    # half control, half datapath, or one class only to replace rows that left
     draw = draws + 1
-    wanted = {"control": (arguments.count + 1) // 2, "datapath": arguments.count // 2}
+    if arguments.kind:
+        wanted = {"control": 0, "datapath": 0}
+        wanted[arguments.kind] = arguments.count
+    else:
+        wanted = {"control": (arguments.count + 1) // 2, "datapath": arguments.count // 2}
     chosen = []
     for kind in ("control", "datapath"):
+        if wanted[kind] == 0:
+            continue
         if len(pools[kind]) < wanted[kind]:
             sys.exit(f"draw: only {len(pools[kind])} {kind} lines for {wanted[kind]}")
         chosen += shuf(pools[kind], wanted[kind], seed, f"draw {draw} {kind}")
 
-    next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
+    next_id = 1 + max((int(name[1:]) for name in ids), default=0)
     new_rows = []
     for key in chosen:
         relative, number, raw, unit, kind, mutations = details[key]

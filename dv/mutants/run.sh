@@ -1,15 +1,27 @@
 #!/usr/bin/env bash
 # usage: dv/mutants/run.sh [id ...]
+#        dv/mutants/run.sh --anchor
+#
+# A row is found by its old text. When that text no longer sits at the row's line but appears
+# exactly once in the same file, the line moved and the row is re-anchored to that line. When
+# it appears nowhere or on several lines, the line is gone and the row must leave the table.
+# --anchor applies this rule to the table itself, which must then be committed before a run.
+#
+# A row whose test is "proof" runs the SymbiYosys miter in dv/mutants/proofs/ID instead of
+# tests, and counts as proved equivalent only when that proof passes in the same run.
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 waivers=$root/dv/mutants/waivers.tsv
 work=$root/build/mutants
-jobs=${MUTANT_JOBS:-4}
-make_jobs=${MUTANT_MAKE_JOBS:-2}
+proofs=$root/dv/mutants/proofs
+jobs=${MUTANT_JOBS:-$(nproc)}
+make_jobs=${MUTANT_MAKE_JOBS:-1}
+sim_jobs=${MUTANT_SIM_JOBS:-2}
 timeout_floor=${MUTANT_TIMEOUT_MIN:-300}
 timeout_factor=${MUTANT_TIMEOUT_FACTOR:-5}
+proof_timeout=${MUTANT_PROOF_TIMEOUT:-1200}
 waiver_limit=2
 
 # rows of the table, without comments and the header
@@ -23,6 +35,56 @@ row_of() {
 
 list_key() {
   printf '%s' "$1" | md5sum | cut -c1-10
+}
+
+# the line that holds a row's old text under the re-anchoring rule, or nothing if it is gone
+anchor() {
+  local path=$1 old=$2 line=$3
+  [ -f "$path" ] || return 0
+  OLD="$old" LINE="$line" awk '
+    function trim(text) { sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text); return text }
+    trim($0) == ENVIRON["OLD"] {
+      hits++
+      last = NR
+      if (NR == ENVIRON["LINE"]) here = 1
+    }
+    END {
+      if (here) print ENVIRON["LINE"]
+      else if (hits == 1) print last
+    }' "$path"
+}
+
+# rewrite the table under the re-anchoring rule, a row that leaves becomes a comment
+anchor_table() {
+  local updated text id file line old found copies moved=0 left=0
+  updated=$(mktemp)
+  while IFS= read -r text; do
+    if [[ -z $text || $text == \#* || $text == id$'\t'* ]]; then
+      printf '%s\n' "$text" >> "$updated"
+      continue
+    fi
+    IFS=$'\t' read -r id file line _ _ _ old _ _ <<< "$text"
+    found=$(anchor "$root/$file" "$old" "$line")
+    if [ -z "$found" ]; then
+      copies=$(OLD="$old" awk '
+        function trim(text) { sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text); return text }
+        trim($0) == ENVIRON["OLD"] { hits++ }
+        END { print hits + 0 }' "$root/$file" 2> /dev/null || echo 0)
+      printf '# %s left the table: its text is on %s lines of %s, so line %s is gone\n' \
+        "$id" "$copies" "$file" "$line" >> "$updated"
+      echo "$id leaves, its line is gone"
+      left=$((left + 1))
+    elif [ "$found" != "$line" ]; then
+      printf '%s\n' "$text" | awk -F'\t' -v OFS='\t' -v line="$found" '{ $3 = line; print }' \
+        >> "$updated"
+      echo "$id re-anchored from line $line to $found"
+      moved=$((moved + 1))
+    else
+      printf '%s\n' "$text" >> "$updated"
+    fi
+  done < "$table"
+  mv "$updated" "$table"
+  echo "$moved rows re-anchored, $left rows left"
 }
 
 # the work tree, or the commit named by MUTANT_TREE
@@ -63,7 +125,7 @@ run_tests() {
   done
   env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS \
     timeout -k 30 "$limit" make -C "$dir" --no-print-directory -j "$make_jobs" \
-    TEST_TIMEOUT=0 "${overrides[@]}" "${targets[@]}" > "$dir/mutant.log" 2>&1
+    SIM_JOBS="$sim_jobs" TEST_TIMEOUT=0 "${overrides[@]}" "${targets[@]}" > "$dir/mutant.log" 2>&1
 }
 
 # verdicts of a list from the copy's results, one "test verdict" a line
@@ -93,51 +155,96 @@ baseline() {
   printf '%s\t%s\n' "$(($(date +%s) - start))" "${failed:-PASS}" > "$dir/baseline.tsv"
 }
 
+# the miter of a proof row, on the original file and the mutated copy of its module
+prove() {
+  local id=$1 dir=$2 file=$3 module here log mode depth
+  module=$(basename "$file" .sv)
+  here=$dir/dv/mutants/proofs/$id
+  log=$here/proof.log
+  if [ ! -f "$here/miter.sby" ]; then
+    record proof-undecided "no dv/mutants/proofs/$id/miter.sby"
+    return
+  fi
+  for tool in sby yosys yosys-smtbmc; do
+    if ! command -v "$tool" > /dev/null; then
+      record proof-undecided "$tool not found"
+      return
+    fi
+  done
+  sed -E "s/^module ${module}\b/module ${module}_mutant/" "$dir/$file" > "$here/mutant.sv"
+  cp "$dir/$file.original" "$dir/$file"
+
+  status=0
+  (cd "$here" && timeout -k 30 "$proof_timeout" sby -f miter.sby) > "$log" 2>&1 || status=$?
+  mode=$(awk '$1 == "mode" { print $2; exit }' "$here/miter.sby")
+  depth=$(awk '$1 == "depth" { print $2; exit }' "$here/miter.sby")
+  if [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
+    record proof-undecided "stopped after ${proof_timeout} s"
+  elif grep -q 'DONE (PASS' "$log" && [ "$status" -eq 0 ]; then
+    case $mode in
+      prove) record equivalent "k-induction closed, depth ${depth:-20}" ;;
+      bmc) record equivalent "bounded, depth ${depth:-20}" ;;
+      *) record proof-undecided "mode ${mode:-none} is no proof" ;;
+    esac
+  elif grep -q 'DONE (FAIL' "$log"; then
+    record proof-failed "$(grep -m1 'failed assertion' "$log" | sed 's/.*summary: *//' | cut -c1-200)"
+  else
+    record proof-undecided "$(grep -m1 'DONE (' "$log" | sed 's/.*DONE/DONE/' | cut -c1-200)"
+  fi
+}
+
 # one row: copy, apply, check, run, and write build/mutants/ID.result
 mutant() {
-  local id=$1 file line unit class operator old new tests dir key seconds limit start status
+  local id file line unit class operator old new tests dir key seconds limit start status found
   IFS=$'\t' read -r id file line unit class operator old new tests < <(row_of "$id")
   dir=$work/$id
-  key=$(list_key "$tests")
-  IFS=$'\t' read -r seconds _ < "$work/baseline/$key/baseline.tsv"
-  limit=$((seconds * timeout_factor))
-  [ "$limit" -ge "$timeout_floor" ] || limit=$timeout_floor
   start=$(date +%s)
 
   record() {
-    printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$unit" "$class" \
-      "$operator" "$1" "${2:--}" "$(($(date +%s) - start))" > "$work/$id.result"
+    printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "${found:-$line}" "$unit" \
+      "$class" "$operator" "$1" "${2:--}" "$(($(date +%s) - start))" > "$work/$id.result"
     echo "$id $1"
   }
 
-  if ! grep -qx PASS <(cut -f2 "$work/baseline/$key/baseline.tsv"); then
-    record baseline-fail "$(cut -f2 "$work/baseline/$key/baseline.tsv")"
-    return
+  if [ "$tests" != proof ]; then
+    key=$(list_key "$tests")
+    IFS=$'\t' read -r seconds _ < "$work/baseline/$key/baseline.tsv"
+    limit=$((seconds * timeout_factor))
+    [ "$limit" -ge "$timeout_floor" ] || limit=$timeout_floor
+    if ! grep -qx PASS <(cut -f2 "$work/baseline/$key/baseline.tsv"); then
+      record baseline-fail "$(cut -f2 "$work/baseline/$key/baseline.tsv")"
+      return
+    fi
   fi
 
   copy_tree "$dir"
 
-  # the line must still read exactly as the table has it
-  if ! OLD="$old" NEW="$new" LINE="$line" awk '
-    function trim(text) { sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text); return text }
-    NR == ENVIRON["LINE"] {
-      if (trim($0) != ENVIRON["OLD"]) { found = -1; print; next }
-      match($0, /^[ \t]*/)
-      print substr($0, 1, RLENGTH) ENVIRON["NEW"]
-      found = 1
-      next
-    }
-    { print }
-    END { exit found == 1 ? 0 : 1 }' "$dir/$file" > "$dir/$file.mutant"; then
-    record line-gone "line $line no longer reads as the table has it"
+  # the line that holds the old text, under the re-anchoring rule
+  found=$(anchor "$dir/$file" "$old" "$line")
+  if [ -z "$found" ]; then
+    record line-gone "the text of line $line is gone or no longer unique"
     rm -rf "$dir"
     return
   fi
-  mv "$dir/$file.mutant" "$dir/$file"
+  cp "$dir/$file" "$dir/$file.original"
+  OLD="$old" NEW="$new" LINE="$found" awk '
+    NR == ENVIRON["LINE"] {
+      match($0, /^[ \t]*/)
+      print substr($0, 1, RLENGTH) ENVIRON["NEW"]
+      next
+    }
+    { print }' "$dir/$file.original" > "$dir/$file"
 
   # a mutant that does not elaborate is no kill
-  if [ ! -e "$work/baseline/$key/build-check.failed" ] && ! build_check "$dir"; then
-    record no-kill-build-error "$(grep -m1 -i error "$dir/build-check.log" | cut -c1-200)"
+  if [ "$tests" = proof ] || [ ! -e "$work/baseline/$key/build-check.failed" ]; then
+    if ! build_check "$dir"; then
+      record no-kill-build-error "$(grep -m1 -i error "$dir/build-check.log" | cut -c1-200)"
+      return
+    fi
+  fi
+
+  if [ "$tests" = proof ]; then
+    prove "$id" "$dir" "$file"
     return
   fi
 
@@ -172,6 +279,10 @@ case "${1:-}" in
     mutant "$2"
     exit 0
     ;;
+  --anchor)
+    anchor_table
+    exit 0
+    ;;
 esac
 
 test -f "$table" || { echo "mutants: $table not found" >&2; exit 1; }
@@ -201,9 +312,12 @@ mkdir -p "$work"
 for id in "${ids[@]}"; do rm -f "$work/$id.result"; done
 
 # baseline of every distinct test list
-mapfile -t lists < <(for id in "${ids[@]}"; do row_of "$id" | cut -f9; done | sort -u)
+mapfile -t lists < <(for id in "${ids[@]}"; do row_of "$id" | cut -f9; done | grep -vx proof |
+  sort -u)
 echo "baseline of ${#lists[@]} test lists"
-printf '%s\n' "${lists[@]}" | xargs -d '\n' -P "$jobs" -I{} "$0" --baseline {}
+if [ ${#lists[@]} -gt 0 ]; then
+  printf '%s\n' "${lists[@]}" | xargs -d '\n' -P "$jobs" -I{} "$0" --baseline {}
+fi
 for tests in "${lists[@]}"; do
   IFS=$'\t' read -r seconds outcome < "$work/baseline/$(list_key "$tests")/baseline.tsv"
   if [ "$outcome" != PASS ]; then
@@ -229,25 +343,36 @@ count() {
   awk -F'\t' -v result="$1" 'NR > 1 && $7 == result' "$results" | wc -l
 }
 killed=$(count killed)
+equivalent=$(count equivalent)
 survived=$(count survived)
 not_built=$(count no-kill-build-error)
 timed_out=$(count no-kill-timeout)
 gone=$(count line-gone)
 baseline_failed=$(count baseline-fail)
-undecided=$(count no-result)
+undecided=$(( $(count no-result) + $(count proof-undecided) ))
+disproved=$(count proof-failed)
 
-awk -F'\t' 'NR > 1 { printf "%-5s %-9s %-8s %-20s %s:%s\n", $1, $4, $5, $7, $2, $3 }' "$results"
-echo "$killed killed, $survived survived, $not_built not built"
-if [ $((timed_out + gone + baseline_failed + undecided)) -gt 0 ]; then
+awk -F'\t' 'NR > 1 { printf "%-5s %-9s %-8s %-20s %s:%s  %s\n", $1, $4, $5, $7, $2, $3, $8 }' \
+  "$results"
+echo "$killed killed, $equivalent proved equivalent, $survived survived, $not_built not built"
+if [ $((timed_out + gone + baseline_failed + undecided + disproved)) -gt 0 ]; then
   echo "$timed_out timed out, $gone lines gone, $baseline_failed on a failing baseline," \
-    "$undecided without a verdict"
+    "$undecided without a verdict, $disproved proofs failed"
 fi
 
-# survivors need a waiver, and at most two rows may have one
+# survivors need a waiver with a reason, and at most two rows may have one
 status=0
 waived=()
 if [ -f "$waivers" ]; then
-  mapfile -t waived < <(grep -v '^#' "$waivers" | awk -F'\t' 'NF >= 2 && $2 != "" { print $1 }')
+  while IFS=$'\t' read -r id reason; do
+    [ -n "$id" ] || continue
+    if [ -z "${reason// /}" ]; then
+      echo "mutants: the waiver of $id gives no reason" >&2
+      status=1
+      continue
+    fi
+    waived+=("$id")
+  done < <(grep -v '^#' "$waivers")
 fi
 if [ ${#waived[@]} -gt $waiver_limit ]; then
   echo "mutants: ${#waived[@]} waivers, at most $waiver_limit are allowed" >&2
@@ -255,7 +380,7 @@ if [ ${#waived[@]} -gt $waiver_limit ]; then
 fi
 while IFS=$'\t' read -r id _ _ _ _ _ result _; do
   case $result in
-    killed) ;;
+    killed | equivalent) ;;
     survived)
       if printf '%s\n' "${waived[@]}" | grep -qx "$id"; then
         echo "$id survived, waived"
@@ -266,6 +391,10 @@ while IFS=$'\t' read -r id _ _ _ _ _ result _; do
       ;;
     no-kill-build-error | line-gone)
       echo "mutants: $id is $result, so the row must leave the table" >&2
+      status=1
+      ;;
+    proof-failed)
+      echo "mutants: $id is not equivalent, its proof failed, so it needs a test" >&2
       status=1
       ;;
     *)
