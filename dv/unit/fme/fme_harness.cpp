@@ -35,6 +35,9 @@ constexpr int kPicture = 256;
 
 int budget(int n) { return n == 8 ? 84 : n == 16 ? 190 : n == 32 ? 320 : 560; }
 
+int measured_interval(int n) { return n == 8 ? 47 : n == 16 ? 127 : n == 32 ? 239 : 463; }
+int measured_latency(int n) { return n == 8 ? 71 : n == 16 ? 152 : n == 32 ? 264 : 489; }
+
 enum Content { kNoise, kFullScale, kSmooth, kFlat, kPlanted, kExtreme, kContents };
 const char* const kContentName[kContents] = {"noise",   "full-scale", "smooth",
                                              "flat",    "planted",    "extreme"};
@@ -565,6 +568,23 @@ int main(int argc, char** argv) {
   if (best_interval != ~uint64_t{0}) {
     std::printf("  shortest interval between accepted jobs %llu cycles\n",
                 static_cast<unsigned long long>(best_interval));
+  }
+
+  uint64_t worst_latency = 0;
+  for (const auto& by_metric : stats) {
+    for (const Stats& stat : by_metric) worst_latency = std::max(worst_latency, stat.worst);
+  }
+  if (best_interval == ~uint64_t{0}) {
+    fail("performance regression check has fewer than two accepted jobs");
+  } else if (best_interval > static_cast<uint64_t>(measured_interval(kN))) {
+    fail("performance regression: shortest interval between accepted jobs above the measured one");
+    std::printf("  %llu cycles, measured %d\n", static_cast<unsigned long long>(best_interval),
+                measured_interval(kN));
+  }
+  if (worst_latency > static_cast<uint64_t>(measured_latency(kN))) {
+    fail("performance regression: worst job-to-result latency above the measured one");
+    std::printf("  %llu cycles, measured %d\n", static_cast<unsigned long long>(worst_latency),
+                measured_latency(kN));
   }
 #ifdef FME_WITH_MODEL
   std::printf("  reference model linked, %d disagreements with the local reference\n",
