@@ -62,10 +62,7 @@ Expected results
 
 At each push the testbench resolves the descriptor from the register values
 it wrote, applies the validation rules of the interface specification and,
-for a valid descriptor, runs the model's ``run_ctu`` on the same planes. This
-landing builds only the 16x16 engines, so the model is told that only that
-size exists. The constant that says so is the only place to change when the
-other engines land.
+for a valid descriptor, runs the model's ``run_ctu`` on the same planes.
 
 The read-error flag is predicted from the window continuation rule of the
 design specification. The testbench keeps its own window record, knows which
@@ -92,7 +89,13 @@ well, without the model's search:
 * the records are in z-order, each is aligned to its size and inside the
   picture, and together they cover every 8x8 cell of the CTU inside the
   picture exactly once,
-* every record has a size that is built,
+* a record of a size that is not enabled is a forced block, so its parent
+  crosses the picture edge and no smaller size is enabled,
+* a CTU with sizes 32 and 64 and 48 rows inside the picture, and whole in
+  width, streams exactly the 32x32 PUs at (0, 0) and (32, 0) and the 16x16
+  PUs at (0, 32), (16, 32), (32, 32) and (48, 32), has no 16x16 PU in its
+  upper half, and its header's evaluated count is the sum over these six,
+  so no other PU was searched,
 * reserved bits are zero, ``res_last`` is on the last beat, and a header with
   the bad-descriptor flag has no records.
 
@@ -127,7 +130,11 @@ edge64     320x176   smooth noise, pan of (62, -61)
 beyond64   320x176   smooth noise, pan of (-70, 67), outside the search range
 flat10     192x128   one grey level, 10 bits
 flat8      192x128   one grey level, 8 bits
+tex10      1024x320  noise blurred with a sigma of 4 samples, pan of (9, -5)
 =========  ========  ==========================================================
+
+The texture clip has no ramps, so it serves the targets and the partial-CTU
+tests, which crop it to widths the other clips do not reach.
 
 The heights 176 and 112 leave 48 rows in the last CTU row, and widths such as
 304 and 208 leave 48 and 16 columns in the last CTU column. A test crops a
@@ -145,6 +152,17 @@ raw picture registers ``width``, ``height``, ``pitch``, ``ref_base`` and
 ``cur_base`` or offsets to them (``pitch_add``, ``ref_base_add``,
 ``cur_base_add``). Raw picture registers may only make a descriptor invalid.
 
+The item ``edges`` pushes, eleven times over, the last row's second-to-last
+CTU, the corner CTU and the CTU above the corner, so a picture whose width and
+height leave partial CTUs gets the bottom, corner and right shapes.
+``--walk N`` then overrides the size mask and the refinement modes of the
+list. It steps through the eleven masks of two to four sizes, holding each for
+one push (three with ``edges``), and gives the push the metric and search
+mode number ``(m + 2p + g + N) mod 4`` (bit 0 SATD, bit 1 half then
+quarter), where ``m`` is the mask index, ``p`` counts the passes over the
+masks and ``g`` is the push's place among those holding the mask. Two passes
+at walks 0 and 1 therefore give every mask all four modes.
+
 Running
 -------
 
@@ -154,7 +172,9 @@ and runs the list below, each test writing PASS or FAIL to
 with the counts of compared CTUs and records, the AXI traffic and the cycles
 per CTU, measured from the first push to the last beat and between the last
 beats of consecutive CTUs. ``make test-long`` runs whole frames of every clip
-at cap 240 and writes ``build/results-long.txt``. It is not part of CI.
+at cap 240, the targets on whole frames and longer rows of the texture clip,
+and the 328-column partial picture, and writes ``build/results-long.txt``. It
+is not part of CI.
 
 A single test is run as ``build/top/top --test TEST [options]``. The options
 are:
@@ -164,10 +184,11 @@ Option                              Meaning
 ==================================  ==========================================================
 ``--test``                          ``run``, ``regs_reset``, ``regs_access``,
                                     ``irq_counters``, ``queue_full``, ``shadow``,
-                                    ``quiesce`` or ``reset_traffic``
+                                    ``quiesce``, ``reset_traffic`` or ``op_points``
 ``--name``                          name printed with the result
 ``--seed``                          seed of every random stream and of the start values
 ``--clip``                          clip name
+``--clip-dir``                      folder of the generated clips, ``$(BUILD)/clips`` under make
 ``--ref-frame``, ``--cur-frame``    frames taken as reference and current picture
 ``--size WxH``                      picture size, cropped from the clip's top left
 ``--depth``                         8 or 10, the samples are shifted from the clip's depth
@@ -178,6 +199,9 @@ Option                              Meaning
 ``--satd``, ``--hq``                SATD and half-then-quarter refinement
 ``--nostop``                        DEBUG.NOSTOP for every descriptor
 ``--random-modes``                  sizes, cap, lambda, predictor and refinement drawn per CTU
+``--walk N``                        size masks and refinement modes stepped per push
+``--plant``                         current picture planted from the reference, see Targets
+``--plant-range``                   largest planted vector component in samples, 64 by default
 ``--latency MIN:MAX``               burst latency in cycles
 ``--arready``, ``--rvalid``         percentage of cycles without a stall
 ``--zero-latency``                  no latency and no stalls
@@ -187,9 +211,72 @@ Option                              Meaning
                                     by ``one`` for a single beat and ``decerr`` for DECERR
 ``--check-passes``                  checks the model's pass count of every PU against its bound
 ``--cycles-per-ctu-limit``          fails when the cycles between last beats exceed the limit
+``--print-cycles``                  prints the cycles between the last beats of every CTU
+``--target``, ``--target-limit``    ``worst_case``, ``average``, ``traffic`` or ``planted``,
+                                    measured against the limit as Targets describes
+``--require-edge48 N``              fails unless the 32-and-64 check over 48 rows ran on N CTUs
 ``--dry-run``                       runs only the expected path and the independent checks
 ``--verbose``                       prints every CTU and PU record
 ==================================  ==========================================================
+
+Targets
+-------
+
+Each target test prints one line ``target NAME: measured X, limit Y`` and
+fails when the figure is worse than the limit. A target that is missed stays
+a failing test in the known-issues list.
+
+Throughput is measured over whole CTU rows, pushed as fast as the queue takes
+them, with the memory's random latency and stalls and with ``res_ready``
+always high, because backpressure belongs to the consumer. A row is a run of
+valid pushes with one ``ctu_y``. Its cycles run from its first push, or from
+the last beat of the row before when that is later, to the last beat of its
+last CTU. The first row therefore carries the pipeline fill, every row
+carries its own row-start reload, and no cycle is charged to two rows.
+
+==============  ===========================================  ======================================  ============
+Target          Stimulus                                     Figure                                  Limit
+==============  ===========================================  ======================================  ============
+worst case      ``tex10`` at 448x128, two rows of seven      the worst row, in cycles per CTU        3,900
+                CTUs, all sizes, cap 240, SATD, 48
+                positions, DEBUG.NOSTOP
+average         rows 0 and 1 of every content clip, all      cycles over CTUs, summed over every     1,975
+                sizes, cap 240, SATD, 48 positions,          row of every clip
+                lambda 1.0, predictor zero
+planted motion  ``tex10`` at 448x128 with a planted          16x16 blocks whose 16x16 PU carries     at least 95%
+                current picture, sizes 8 and 16, cap 240,    the planted vector, in percent
+                lambda 0, SAD, 48 positions
+traffic         row 2 of ``tex10`` at 448x320 and 10 bits    AXI beats times 32 bytes per CTU,       6 GB/s
+                                                             times 8,160 CTUs and 30 frames
+==============  ===========================================  ======================================  ============
+
+Under DEBUG.NOSTOP the scoreboard asserts that every PU record is charged the
+cap. The average is split into one test a clip (``top_average_CLIP``), each
+printing its cycles and CTUs, and ``top_target_average`` sums them with
+``dv/tests/average.awk``. It fails when a clip test is missing or failed. The
+texture clip is left out of the average.
+
+With ``--plant`` every 16x16 block of the current picture is the reference
+predicted by the model's ``predict`` at a quarter-sample vector of its own,
+each component drawn uniformly within +-64 samples. A vector that would take
+whole sample columns or rows from beyond the picture edge is drawn again,
+because the padding makes such a vector ambiguous. The block reports only the
+chosen partition, so the test enables sizes 8 and 16 with lambda 0. A 16x16
+PU that finds its vector then costs 0, and the merge keeps it because *own*
+wins an equal cost. Every hit therefore appears in the partition, and a block
+that shows 8x8 PUs or another vector is a miss. Each miss is printed with its
+position, the planted vector and what the block reported.
+
+The traffic figure counts every beat at the AXI port, reads past a stripe's
+end included, in units of 10^9 bytes. A continuing CTU fetches four stripes
+of 200 rows and its current block, so the bytes per CTU of a whole row do not
+depend on its length. Row 2 of a 320-row picture has its window whole in
+height, as every 4320p row but the first and last has.
+
+``make test-long`` measures the same targets on longer rows and whole frames:
+the worst case on 1024x128 (16 CTUs a row), planted motion on the whole
+texture clip and on ``edge64``, traffic on a row of 16 CTUs, and the average
+on whole frames of every content clip.
 
 Test plan
 ---------
@@ -248,8 +335,33 @@ top_r2_runs                   two rows of five consecutive CTUs on noisy content
 top_r3_fme_race               cap 1 with SATD on a memory without latency or stalls          R3
 top_r4_edge_walk              pan beyond the range at cap 240, model pass bound              R4
 top_r4_edge_near              pan of (62, -61) at cap 240, model pass bound                  R4
-top_r11_nostop                DEBUG.NOSTOP on static noise, every PU charged the cap,        R11, worst-case target
+top_r11_nostop                DEBUG.NOSTOP on static noise, every PU charged the cap,        R11
                               cycles per CTU at most 3,900
+top_sizes_walk10_a            the eleven size masks over 22 CTUs at 10 bits with the metric  size subsets, a mode change in
+                              and search rotating, walk 0, rows of 48 included               mid-frame
+top_sizes_walk10_b            the same on noisy content at walk 1, so every mask meets       size subsets
+                              every metric and search at 10 bits
+top_sizes_walk8_a             the eleven masks over 22 CTUs at 8 bits, walk 0                size subsets
+top_sizes_walk8_b             the eleven masks over 24 CTUs at 8 bits, walk 1                size subsets
+top_op_points                 OP_C0, OP_C6 and OP_C10 selected through SIZE_SEL, rewritten   R9, operating points, a mode
+                              with DEBUG.NOSTOP once two CTUs are in search and others       change in mid-frame
+                              queued, again while CTUs stream, one push invalid
+top_caps                      caps 1, 2, 16, 17 and 240 over size masks, NOSTOP and both     candidate cap, R4, R11
+                              bit depths, model pass bound
+top_partial_w200              every mask on the bottom, corner and right CTUs of a 200x176   partial CTUs, R12, S1
+                              picture at 8 bits (8 columns and 48 rows left)
+top_partial_w216              the same on 216x112 at 10 bits (24 columns, 48 rows)           partial CTUs, R12, S1
+top_partial_w240              the same on 240x176 at 10 bits (48 columns, 48 rows)           partial CTUs, R12, S1
+top_edge48_sizes_32_64        sizes 32 and 64 on a bottom row of 48 rows, the exact          S1, partial CTUs
+                              partition and evaluated count on all five CTUs
+top_cycles_8_16               sizes 8 and 16 at cap 240 with NOSTOP and res_ready always     R6, 8x8 pass issue, contexts
+                              high, the cycles of every CTU printed
+top_target_worst_case         worst-case target, see Targets                                 R5, R11, worst-case target
+top_average_CLIP              rows 0 and 1 of one content clip in ordinary modes, one test   average target
+                              a clip
+top_target_average            average target over the clip tests, see Targets                R5, average target
+top_target_planted            planted-motion target, see Targets                             planted-motion target
+top_target_traffic            reference traffic, see Targets                                 reference traffic
 ============================  =============================================================  ==================================
 
 Every test starts the design from random register values, and runs with
@@ -259,9 +371,7 @@ otherwise.
 Limits
 ------
 
-This landing builds only the 16x16 engines. Pictures are therefore multiples
-of 16 in both directions, every partition is made of 16x16 PUs, and the
-partition merge, the forced edge blocks and the other engines are not yet
-exercised at the top level. The worst-case figure measured by
-``top_r11_nostop`` covers the 16x16 engines alone. The average target and the
-planted-motion target need whole frames and are measured by other runs.
+The targets in ``make test`` are measured on short rows of three to seven
+CTUs, so the pipeline fill and the row-start reloads weigh more than on a
+4320p row of 120 CTUs. Planted motion is measured only with vectors drawn
+uniformly over the whole search range.

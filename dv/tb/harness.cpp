@@ -94,6 +94,7 @@ void Harness::observe() {
   memory_.observe(*dut_, cycle_);
   monitor_.observe(*dut_, cycle_);
   while (!monitor_.completed.empty()) {
+    received_.push_back(monitor_.completed.front());
     scoreboard_.compare(monitor_.completed.front());
     monitor_.completed.pop_front();
   }
@@ -250,6 +251,7 @@ const PictureSet& Harness::pictures(int bitdepth) {
   }
   set->ref = convert_plane(clip_ref_, clip_.bitdepth, bitdepth, set->width, set->height);
   set->cur = convert_plane(clip_cur_, clip_.bitdepth, bitdepth, set->width, set->height);
+  if (options_.plant) plant_motion(set.get());
 
   const uint64_t rounded = (stripe_bytes(set->height, bitdepth) + 31) & ~uint64_t(31);
   const int pad = options_.pitch_pad >= 0 ? options_.pitch_pad : int(random_() % 4);
@@ -287,6 +289,37 @@ const PictureSet& Harness::pictures(int bitdepth) {
   const PictureSet& stored = *set;
   picture_sets_[bitdepth] = std::move(set);
   return stored;
+}
+
+// Every 16x16 block of the current picture is the reference predicted at its own quarter-sample
+// vector, drawn within the plant range. A vector that would take whole sample columns or rows
+// from beyond the picture edge is drawn again, because edge padding makes it ambiguous.
+void Harness::plant_motion(PictureSet* set) {
+  if (set->width % 16 || set->height % 16) {
+    throw TestFailure("planted motion needs a picture of whole 16x16 blocks");
+  }
+  std::mt19937_64 draw(options_.seed * 7 + 5);
+  std::vector<uint16_t> block(16 * 16);
+  set->planted.clear();
+  for (int y = 0; y < set->height; y += 16) {
+    for (int x = 0; x < set->width; x += 16) {
+      const int range = 4 * options_.plant_range;
+      int vx = 0, vy = 0;
+      do {
+        vx = int(draw() % (2 * range + 1)) - range;
+      } while (x + (vx >> 2) < 0 || x + ((vx + 3) >> 2) + 16 > set->width);
+      do {
+        vy = int(draw() % (2 * range + 1)) - range;
+      } while (y + (vy >> 2) < 0 || y + ((vy + 3) >> 2) + 16 > set->height);
+      altme::predict(set->ref, set->bitdepth, x, y, 16, vx, vy, block.data());
+      for (int row = 0; row < 16; ++row) {
+        for (int column = 0; column < 16; ++column) {
+          set->cur.samples[size_t(y + row) * set->width + x + column] = block[16 * row + column];
+        }
+      }
+      set->planted.push_back({vx, vy});
+    }
+  }
 }
 
 // descriptors
@@ -330,7 +363,19 @@ std::vector<DescriptorSpec> Harness::parse_ctus(const std::string& text) {
 
   std::stringstream items(text);
   std::string item;
+  int walk_group = 1;
   while (std::getline(items, item, ',')) {
+    // the bottom, corner and right CTUs at the last row and column, once per mask
+    if (item == "edges") {
+      if (columns < 2 || rows < 2) throw TestFailure("edges needs two CTU rows and columns");
+      for (int mask = 0; mask < 11; ++mask) {
+        specs.push_back(default_spec(columns - 2, rows - 1));
+        specs.push_back(default_spec(columns - 1, rows - 1));
+        specs.push_back(default_spec(columns - 1, rows - 2));
+      }
+      walk_group = 3;
+      continue;
+    }
     if (item == "all") {
       for (int y = 0; y < rows; ++y) {
         for (int x = 0; x < columns; ++x) specs.push_back(default_spec(x, y));
@@ -356,7 +401,23 @@ std::vector<DescriptorSpec> Harness::parse_ctus(const std::string& text) {
       for (int x = x0; x <= x1; ++x) specs.push_back(default_spec(x, y));
     }
   }
+  if (options_.walk >= 0) apply_walk(&specs, walk_group);
   return specs;
+}
+
+// Every mask of two to four sizes in turn, each held for a group of pushes. The refinement
+// modes rotate with the mask and shift by two on every pass over the masks, so two passes at
+// walks 0 and 1 give every mask all four.
+void Harness::apply_walk(std::vector<DescriptorSpec>* specs, int group) {
+  static const unsigned kMasks[] = {0x3, 0x5, 0x6, 0x7, 0x9, 0xA, 0xB, 0xC, 0xD, 0xE, 0xF};
+  for (size_t i = 0; i < specs->size(); ++i) {
+    DescriptorSpec& spec = (*specs)[i];
+    const int mask = int(i / group % 11);
+    const int modes = (mask + 2 * int(i / (11 * group)) + int(i % group) + options_.walk) % 4;
+    spec.sizes = kMasks[mask];
+    spec.satd = modes & 1;
+    spec.half_quarter = modes & 2;
+  }
 }
 
 std::vector<DescriptorSpec> Harness::parse_case(const std::string& path) {
@@ -450,6 +511,12 @@ bool Harness::push(const DescriptorSpec& spec, PushMode mode) {
     scoreboard_.check_invariants(expected, record);
     ++scoreboard_.compared;
     scoreboard_.pus_compared += int(record.pus.size());
+    PushRecord push_record;
+    push_record.ctu_x = expected.desc.ctu_x;
+    push_record.ctu_y = expected.desc.ctu_y;
+    push_record.bad = expected.desc.bad;
+    push_records_.push_back(push_record);
+    received_.push_back(record);
     return true;
   }
 
@@ -481,6 +548,12 @@ bool Harness::push(const DescriptorSpec& spec, PushMode mode) {
   ExpectedCtu expected = expectation(set, value);
   expected.index = pushed_++;
   if (!first_push_cycle_) first_push_cycle_ = cycle_;
+  PushRecord record;
+  record.ctu_x = expected.desc.ctu_x;
+  record.ctu_y = expected.desc.ctu_y;
+  record.bad = expected.desc.bad;
+  record.cycle = cycle_;
+  push_records_.push_back(record);
   scoreboard_.expect(std::move(expected));
   return true;
 }
@@ -732,6 +805,18 @@ bool Harness::finish() {
       std::printf("\n");
     }
     std::printf("simulated %llu cycles\n", static_cast<unsigned long long>(cycle_));
+    if (options_.print_cycles) report_cycles();
+    if (!options_.target.empty()) report_targets();
+  } else if (options_.target == "planted") {
+    report_planted();
+  }
+  if (scoreboard_.edge48_checked) {
+    std::printf("sizes 32 and 64 over 48 rows checked on %d ctus\n", scoreboard_.edge48_checked);
+  }
+  if (scoreboard_.edge48_checked < options_.require_edge48) {
+    fail("sizes 32 and 64 over 48 rows checked on " +
+         std::to_string(scoreboard_.edge48_checked) + " CTUs, expected " +
+         std::to_string(options_.require_edge48));
   }
 
   std::vector<std::string> all;
@@ -742,4 +827,162 @@ bool Harness::finish() {
   for (const auto& text : failures_) all.push_back(text);
   for (const auto& text : all) std::printf("error: %s\n", text.c_str());
   return all.empty();
+}
+
+void Harness::report_cycles() {
+  for (size_t i = 0; i < received_.size(); ++i) {
+    const CtuRecord& record = received_[i];
+    const uint64_t start = i ? received_[i - 1].last_cycle
+                             : (push_records_.empty() ? 0 : push_records_[0].cycle);
+    std::printf("ctu (%d,%d) last beat at %llu, %llu cycles after the %s\n", record.ctu_x,
+                record.ctu_y, static_cast<unsigned long long>(record.last_cycle),
+                static_cast<unsigned long long>(record.last_cycle - start),
+                i ? "previous last beat" : "first push");
+  }
+}
+
+// A row is a run of valid pushes with one ctu_y. Its cycles run from its first push, or from
+// the last beat of the row before when that is later, to the last beat of its last CTU, so
+// rows pushed back to back are never charged the same cycles twice.
+void Harness::report_targets() {
+  const std::string& target = options_.target;
+  const double limit = options_.target_limit;
+  if (received_.size() != push_records_.size()) {
+    fail("target " + target + " needs one result per push, " +
+         std::to_string(push_records_.size()) + " pushes and " +
+         std::to_string(received_.size()) + " results");
+    return;
+  }
+
+  struct Row {
+    int y = 0;
+    int ctus = 0;
+    uint64_t start = 0;
+    uint64_t end = 0;
+  };
+  std::vector<Row> rows;
+  for (size_t i = 0; i < push_records_.size(); ++i) {
+    const PushRecord& push = push_records_[i];
+    if (push.bad) continue;
+    if (rows.empty() || rows.back().y != push.ctu_y) {
+      Row row;
+      row.y = push.ctu_y;
+      row.start = rows.empty() ? push.cycle : std::max(push.cycle, rows.back().end);
+      rows.push_back(row);
+    }
+    ++rows.back().ctus;
+    rows.back().end = received_[i].last_cycle;
+  }
+
+  uint64_t total_cycles = 0;
+  int total_ctus = 0;
+  double worst_row = 0;
+  for (const Row& row : rows) {
+    const double per_ctu = double(row.end - row.start) / row.ctus;
+    std::printf("row %d: %d ctus in %llu cycles, %.0f per ctu\n", row.y, row.ctus,
+                static_cast<unsigned long long>(row.end - row.start), per_ctu);
+    total_cycles += row.end - row.start;
+    total_ctus += row.ctus;
+    worst_row = std::max(worst_row, per_ctu);
+  }
+  if (!total_ctus) {
+    fail("target " + target + " has no valid CTU to measure");
+    return;
+  }
+  const Options& o = options_;
+  const bool random_latency = o.axi.latency_max > o.axi.latency_min;
+
+  if (target == "worst_case") {
+    const bool modes = o.sizes == 0xF && o.size_sel == 0 && o.cap == 240 && o.satd &&
+                       !o.half_quarter && o.nostop && !o.random_modes && o.walk < 0;
+    if (!modes || !random_latency) {
+      fail("worst case needs all sizes, cap 240, SATD, 48 positions, NOSTOP and random latency");
+    }
+    int long_rows = 0;
+    for (const Row& row : rows) long_rows += row.ctus >= 6;
+    if (long_rows < 2) fail("worst case needs two rows of at least six CTUs");
+    std::printf("target worst_case: measured %.0f, limit %.0f\n", worst_row, limit);
+    if (worst_row > limit) fail("worst case above its limit");
+  } else if (target == "average") {
+    const bool modes = o.sizes == 0xF && o.size_sel == 0 && o.cap == 240 && o.satd &&
+                       !o.half_quarter && !o.nostop && !o.random_modes && o.walk < 0;
+    if (!modes || !random_latency) {
+      fail("average needs all sizes, cap 240, SATD, 48 positions, no NOSTOP and random latency");
+    }
+    const double per_ctu = double(total_cycles) / total_ctus;
+    std::printf("average %s: %llu cycles over %d ctus\n", o.clip.c_str(),
+                static_cast<unsigned long long>(total_cycles), total_ctus);
+    std::printf("clip %s: measured %.0f cycles per ctu, limit %.0f over every clip\n",
+                o.clip.c_str(), per_ctu, limit);
+  } else if (target == "traffic") {
+    const PictureSet& set = *picture_sets_.begin()->second;
+    const int columns = (set.width + 63) / 64;
+    if (rows.size() != 1 || rows[0].ctus != columns || set.bitdepth != 10) {
+      fail("traffic needs one whole row at 10 bits");
+    }
+    const double bytes = double(memory_.beats_sent) * 32 / total_ctus;
+    const double rate = bytes * 8160 * 30 / 1e9;
+    std::printf("traffic: %.0f bytes per ctu over row %d, %.2f GB/s at 4320p30\n", bytes,
+                rows[0].y, rate);
+    std::printf("target traffic: measured %.2f, limit %.2f\n", rate, limit);
+    if (rate > limit) fail("reference traffic above its limit");
+  } else if (target == "planted") {
+    report_planted();
+  } else {
+    fail("no target named " + target);
+  }
+}
+
+// The block reports only the chosen partition, so a 16x16 block under a chosen 32x32 PU
+// counts as a miss.
+void Harness::report_planted() {
+  if (picture_sets_.size() != 1 || picture_sets_.begin()->second->planted.empty()) {
+    fail("planted needs --plant and one picture");
+    return;
+  }
+  const PictureSet& set = *picture_sets_.begin()->second;
+  const int blocks_per_row = set.width / 16;
+  int total = 0;
+  int hits = 0;
+  for (size_t i = 0; i < push_records_.size(); ++i) {
+    if (push_records_[i].bad) continue;
+    const CtuRecord& record = received_[i];
+    for (int by = 0; by < 4; ++by) {
+      for (int bx = 0; bx < 4; ++bx) {
+        const int x = 64 * record.ctu_x + 16 * bx;
+        const int y = 64 * record.ctu_y + 16 * by;
+        if (x >= set.width || y >= set.height) continue;
+        const auto& want = set.planted[size_t(y / 16) * blocks_per_row + x / 16];
+        const PuRecord* cover = nullptr;
+        for (const auto& pu : record.pus) {
+          const int n = 8 << pu.size;
+          if (8 * pu.x8 <= 16 * bx && 16 * bx < 8 * pu.x8 + n && 8 * pu.y8 <= 16 * by &&
+              16 * by < 8 * pu.y8 + n) {
+            cover = &pu;
+          }
+        }
+        ++total;
+        if (cover && cover->size == altme::kSize16 && cover->mv_x == want.first &&
+            cover->mv_y == want.second) {
+          ++hits;
+          continue;
+        }
+        std::printf("miss ctu (%d,%d) pu (%d,%d): expected (%d,%d), seen ", record.ctu_x,
+                    record.ctu_y, 16 * bx, 16 * by, want.first, want.second);
+        if (!cover) std::printf("no PU\n");
+        else if (cover->size != altme::kSize16) {
+          std::printf("a %dx%d PU with (%d,%d)\n", 8 << cover->size, 8 << cover->size,
+                      cover->mv_x, cover->mv_y);
+        } else std::printf("(%d,%d)\n", cover->mv_x, cover->mv_y);
+      }
+    }
+  }
+  if (!total) {
+    fail("planted has no 16x16 block to count");
+    return;
+  }
+  const double percent = 100.0 * hits / total;
+  std::printf("planted: %d of %d 16x16 PUs exact\n", hits, total);
+  std::printf("target planted: measured %.1f%%, limit %.1f%%\n", percent, options_.target_limit);
+  if (percent < options_.target_limit) fail("planted motion below its limit");
 }

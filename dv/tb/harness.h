@@ -45,6 +45,9 @@ struct Options {
   bool half_quarter = false;
   bool nostop = false;
   bool random_modes = false;
+  int walk = -1;
+  bool plant = false;
+  int plant_range = 64;
 
   // environment
   AxiConfig axi;
@@ -57,6 +60,10 @@ struct Options {
   bool verbose = false;
   bool check_passes = false;
   double cycles_per_ctu_limit = 0;
+  bool print_cycles = false;
+  std::string target;
+  double target_limit = 0;
+  int require_edge48 = 0;
 };
 
 struct DescriptorSpec {
@@ -86,6 +93,13 @@ struct DescriptorSpec {
 };
 
 enum class PushMode { kNormal, kNoWait, kRefused };
+
+struct PushRecord {
+  int ctu_x = 0;
+  int ctu_y = 0;
+  bool bad = false;
+  uint64_t cycle = 0;
+};
 
 struct TestFailure : std::runtime_error {
   using std::runtime_error::runtime_error;
@@ -135,6 +149,8 @@ class Harness {
   int pushed() const { return pushed_; }
   int results() const { return scoreboard_.compared; }
   Scoreboard& scoreboard() { return scoreboard_; }
+  const std::vector<PushRecord>& push_records() const { return push_records_; }
+  const std::vector<CtuRecord>& received() const { return received_; }
   AxiMemory& memory() { return memory_; }
   ResultMonitor& monitor() { return monitor_; }
   ApbDriver& apb() { return apb_; }
@@ -169,6 +185,11 @@ class Harness {
   void set_register(uint32_t address, uint32_t value);
   void reset_mirror();
   bool predict_read_error(const uint32_t* registers, const PictureSet* pictures);
+  void plant_motion(PictureSet* set);
+  void apply_walk(std::vector<DescriptorSpec>* specs, int group);
+  void report_cycles();
+  void report_targets();
+  void report_planted();
 
   Options options_;
   std::mt19937_64 random_;
@@ -200,5 +221,7 @@ class Harness {
   int pushed_ = 0;
   int tag_ = 0;
   uint64_t first_push_cycle_ = 0;
+  std::vector<PushRecord> push_records_;
+  std::vector<CtuRecord> received_;
   std::vector<std::string> failures_;
 };

@@ -18,6 +18,7 @@ const std::map<std::string, void (*)(Harness&)> kTests = {
     {"shadow", test_shadow},
     {"quiesce", test_quiesce},
     {"reset_traffic", test_reset_traffic},
+    {"op_points", test_op_points},
 };
 
 long long number(const std::string& key, const std::string& text) {
@@ -50,6 +51,8 @@ Options parse(int argc, char** argv) {
     else if (key == "--dry-run") options.dry_run = true;
     else if (key == "--verbose") options.verbose = true;
     else if (key == "--check-passes") options.check_passes = true;
+    else if (key == "--plant") options.plant = true;
+    else if (key == "--print-cycles") options.print_cycles = true;
     else if (key == "--zero-latency") {
       options.axi.latency_min = options.axi.latency_max = 0;
       options.axi.arready_percent = options.axi.rvalid_percent = 100;
@@ -94,6 +97,11 @@ Options parse(int argc, char** argv) {
       else if (key == "--error") options.errors.push_back(value);
       else if (key == "--max-cycles") options.max_cycles = uint64_t(number(key, value));
       else if (key == "--idle-limit") options.idle_limit = uint64_t(number(key, value));
+      else if (key == "--walk") options.walk = int(number(key, value));
+      else if (key == "--plant-range") options.plant_range = int(number(key, value));
+      else if (key == "--target") options.target = value;
+      else if (key == "--target-limit") options.target_limit = double(number(key, value));
+      else if (key == "--require-edge48") options.require_edge48 = int(number(key, value));
       else if (key == "--cycles-per-ctu-limit") {
         options.cycles_per_ctu_limit = double(number(key, value));
       } else throw TestFailure("unknown option " + key);

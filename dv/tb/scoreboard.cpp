@@ -153,6 +153,18 @@ void Scoreboard::check_invariants(const ExpectedCtu& expected, const CtuRecord& 
     }
     if (desc.mode.nostop && pu.charged != desc.mode.cap) fail(where + " is not charged the cap");
 
+    // a size that is not enabled appears only as a forced block under a crossing parent
+    if (!((desc.mode.sizes >> pu.size) & 1)) {
+      const int parent_left = ctu_left + (8 * pu.x8 / (2 * n)) * 2 * n;
+      const int parent_top = ctu_top + (8 * pu.y8 / (2 * n)) * 2 * n;
+      const bool parent_crossing = pu.size < altme::kSize64 && parent_left < pictures.width &&
+                                   parent_top < pictures.height &&
+                                   (parent_left + 2 * n > pictures.width ||
+                                    parent_top + 2 * n > pictures.height);
+      const bool smaller_enabled = (desc.mode.sizes & ((1u << pu.size) - 1)) != 0;
+      if (!parent_crossing || smaller_enabled) fail(where + " has a size that is not enabled");
+    }
+
     // placement
     if (pu.x8 % span || pu.y8 % span || pu.x8 + span > 8 || pu.y8 + span > 8) {
       fail(where + " is misaligned");
@@ -194,5 +206,46 @@ void Scoreboard::check_invariants(const ExpectedCtu& expected, const CtuRecord& 
   }
   if (evaluated_sum > seen.total_evaluated) {
     fail(name + ": records evaluate more candidates than the header total");
+  }
+  check_edge48(expected, seen);
+}
+
+// Sizes 32 and 64 on a CTU with 48 rows inside: the upper 32x32 blocks stay whole, the four
+// 16x16 blocks of rows 32 to 47 are forced, and nothing else is searched.
+void Scoreboard::check_edge48(const ExpectedCtu& expected, const CtuRecord& seen) {
+  const PictureSet& pictures = *expected.pictures;
+  const altme::Descriptor& desc = expected.desc;
+  const int columns = pictures.width - 64 * desc.ctu_x;
+  const int rows = pictures.height - 64 * desc.ctu_y;
+  if (desc.mode.sizes != 0xC || rows != 48 || columns < 64) return;
+  ++edge48_checked;
+
+  const std::string name = describe(expected) + ": sizes 32 and 64 over 48 rows";
+  for (const auto& pu : seen.pus) {
+    if (pu.size == altme::kSize16 && pu.y8 < 4) fail(name + " has a 16x16 PU in the upper half");
+  }
+
+  static const int kShape[6][3] = {{2, 0, 0}, {2, 4, 0}, {1, 0, 4},
+                                   {1, 2, 4}, {1, 4, 4}, {1, 6, 4}};
+  bool same = seen.pus.size() == 6;
+  unsigned evaluated = 0;
+  for (size_t i = 0; same && i < 6; ++i) {
+    const PuRecord& pu = seen.pus[i];
+    same = pu.size == kShape[i][0] && pu.x8 == kShape[i][1] && pu.y8 == kShape[i][2];
+    evaluated += pu.evaluated;
+  }
+  if (!same) {
+    std::string shape;
+    for (const auto& pu : seen.pus) {
+      shape += " " + std::to_string(8 << pu.size) + "@(" + std::to_string(8 * pu.x8) + "," +
+               std::to_string(8 * pu.y8) + ")";
+    }
+    fail(name + " expected 32@(0,0) 32@(32,0) 16@(0,32) 16@(16,32) 16@(32,32) 16@(48,32), seen" +
+         shape);
+    return;
+  }
+  if (evaluated != seen.total_evaluated) {
+    fail(name + " evaluated " + std::to_string(seen.total_evaluated) +
+         " candidates, but its six PUs account for " + std::to_string(evaluated));
   }
 }

@@ -2,6 +2,7 @@
 
 #include <cstdint>
 #include <deque>
+#include <utility>
 #include <string>
 #include <vector>
 
@@ -19,6 +20,9 @@ struct PictureSet {
   std::string cur_region;
   altme::Plane ref;
   altme::Plane cur;
+
+  // planted quarter-sample vector of every 16x16 block, in raster order
+  std::vector<std::pair<int, int>> planted;
 };
 
 struct ExpectedCtu {
@@ -48,6 +52,7 @@ class Scoreboard {
   void check_invariants(const ExpectedCtu& expected, const CtuRecord& seen);
 
   void fail(const std::string& text);
+  void check_edge48(const ExpectedCtu& expected, const CtuRecord& seen);
 
   std::vector<std::string> failures;
   int compared = 0;
@@ -55,6 +60,7 @@ class Scoreboard {
   int pus_compared = 0;
   int flagged = 0;
   int bad_seen = 0;
+  int edge48_checked = 0;
   std::vector<uint64_t> last_cycles;
 
  private:

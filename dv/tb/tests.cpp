@@ -388,3 +388,75 @@ void test_reset_traffic(Harness& h) {
   h.push(h.default_spec(0, 0));
   wait_quiesced(h);
 }
+
+void test_op_points(Harness& h) {
+  const PictureSet& set = h.pictures(h.default_spec(0, 0).bitdepth);
+  const int columns = (set.width + 63) / 64;
+  const int rows = (set.height + 63) / 64;
+  int position = 0;
+  auto next = [&](int size_sel, bool nostop) {
+    DescriptorSpec spec = h.default_spec(position % columns, (position / columns) % rows);
+    ++position;
+    spec.size_sel = size_sel;
+    spec.nostop = nostop;
+    return spec;
+  };
+
+  h.write(reg::kOpC0, 0xC);
+  h.write(reg::kOpC6, 0x6);
+  h.write(reg::kOpC10, 0xF);
+
+  // the first CTU searches long enough for the second to be fetched behind it
+  DescriptorSpec first = next(3, true);
+  first.cap = 240;
+  h.push(first);
+  for (int k = 1; k < 6; ++k) h.push(next(1 + k % 3, k % 2));
+
+  // Two CTUs are in search once the memory stays quiet before any result, because the third
+  // waits for the first to stream out before its fetch.
+  const uint64_t start = h.now();
+  uint64_t bursts = h.memory().bursts_accepted;
+  uint64_t quiet_since = h.now();
+  while (bursts == 0 || h.now() - quiet_since < 300) {
+    h.cycle();
+    if (h.monitor().beats) throw TestFailure("a CTU streamed before the memory went quiet");
+    if (h.now() - start > 400000) throw TestFailure("watchdog: the memory never went quiet");
+    if (h.memory().bursts_accepted != bursts || h.memory().outstanding()) {
+      bursts = h.memory().bursts_accepted;
+      quiet_since = h.now();
+    }
+  }
+  const uint32_t status = h.status();
+  std::printf("two CTUs in search at cycle %llu, STATUS %s\n",
+              static_cast<unsigned long long>(h.now()), hex(status).c_str());
+  h.check(!(status & reg::kIdle) && !(status & reg::kQueueEmpty),
+          "STATUS " + hex(status) + " with two CTUs in search and descriptors queued");
+
+  // rewritten with two in search and others queued
+  h.write(reg::kOpC0, 0x5);
+  h.write(reg::kOpC6, 0xA);
+  h.write(reg::kOpC10, 0x3);
+  h.write(reg::kDebug, h.read(reg::kDebug) ^ 1);
+  for (int k = 0; k < 4; ++k) h.push(next(1 + k % 3, k == 1));
+
+  // rewritten while the first CTUs stream out
+  while (h.monitor().beats == 0) {
+    if (h.now() - start > 800000) throw TestFailure("watchdog: no CTU streamed");
+    h.cycle();
+  }
+  h.write(reg::kOpC0, 0x9);
+  h.write(reg::kOpC6, 0xE);
+  h.write(reg::kOpC10, 0xF);
+  h.write(reg::kDebug, h.read(reg::kDebug) ^ 1);
+  for (int k = 0; k < 3; ++k) h.push(next(3 - k, k == 2));
+
+  // one operating point with a single size makes the push invalid
+  h.write(reg::kOpC6, 0x8);
+  h.push(next(2, false));
+  h.write(reg::kOpC0, 0x0);
+  h.write(reg::kOpC6, 0x0);
+  h.write(reg::kOpC10, 0x1);
+  h.write(reg::kDebug, h.read(reg::kDebug) ^ 1);
+  wait_quiesced(h);
+  h.check(h.results() == h.pushed(), "not every push streamed out");
+}

@@ -10,3 +10,4 @@ void test_queue_full(Harness& h);
 void test_shadow(Harness& h);
 void test_quiesce(Harness& h);
 void test_reset_traffic(Harness& h);
+void test_op_points(Harness& h);

@@ -86,6 +86,38 @@ top_r11_nostop_ARGS := --test run --clip noise10 --cur-frame 0 --ctus 0-3:1 --ca
 	--res-ready 100 --res-stall 0 --cycles-per-ctu-limit 3900
 top_r11_nostop_SEED := 11
 
+# size masks, operating points and caps
+top_sizes_walk10_a_ARGS := --test run --clip mpan10 --ctus all,0-4:0,0-1:1 --cap 32 --walk 0 \
+	--mvp 6,-2
+top_sizes_walk10_b_ARGS := --test run --clip grain10 --ctus all,0-4:0,0-1:1 --cap 32 --walk 1 \
+	--lambda 0x30000
+top_sizes_walk8_a_ARGS := --test run --clip pan8 --ctus all,0-4:0,0-1:1 --cap 32 --walk 0 \
+	--lambda 0x8000
+top_sizes_walk8_b_ARGS := --test run --clip mpan8 --ctus all,all --cap 32 --walk 1 --mvp -9,5
+top_op_points_ARGS := --test op_points --clip mpan10 --cap 40 --satd
+top_caps_ARGS := --test run --clip mpan10 --case $(TOP_CASES)/caps.ctus --check-passes
+
+# partial CTUs, every mask on the bottom, corner and right CTUs
+top_partial_w200_ARGS := --test run --clip tex10 --size 200x176 --depth 8 --ctus edges --cap 24 \
+	--walk 0
+top_partial_w216_ARGS := --test run --clip tex10 --size 216x112 --ctus edges --cap 24 --walk 1 \
+	--mvp -12,4
+top_partial_w240_ARGS := --test run --clip tex10 --size 240x176 --ctus edges --cap 24 --walk 2 \
+	--lambda 0x20000
+top_edge48_sizes_32_64_ARGS := --test run --clip mpan10 --ctus 0-4:2 --cap 48 --sizes 0xC --satd \
+	--require-edge48 5
+top_cycles_8_16_ARGS := --test run --clip tex10 --size 448x128 --ctus 0-6:0 --cap 240 --sizes 0x3 \
+	--nostop --res-ready 100 --res-stall 0 --print-cycles
+
+# targets
+TOP_TARGET_MODES := --cap 240 --sizes 0xF --satd --res-ready 100 --res-stall 0 --print-cycles
+top_target_worst_case_ARGS := --test run --clip tex10 --size 448x128 --ctus all \
+	$(TOP_TARGET_MODES) --nostop --target worst_case --target-limit 3900
+top_target_planted_ARGS := --test run --clip tex10 --size 448x128 --ctus all --plant --cap 240 \
+	--sizes 0x3 --lambda 0 --target planted --target-limit 95
+top_target_traffic_ARGS := --test run --clip tex10 --size 448x320 --ctus 0-6:2 --cap 16 \
+	--target traffic --target-limit 6
+
 TOP_TESTS := top_regs_reset top_regs_access top_irq_counters top_queue_full top_shadow \
 	top_quiesce top_reset_traffic top_invalid_middle top_invalid_row_break \
 	top_exact_pan10_sad top_exact_pan8_satd_hq top_exact_mpan10_satd top_exact_mpan8_sad_hq \
@@ -93,12 +125,32 @@ TOP_TESTS := top_regs_reset top_regs_access top_irq_counters top_queue_full top_
 	top_edge_partial top_edge_narrow top_corners top_flat_lambda0 top_flat_mvp \
 	top_noise_full10 top_noise_full10_satd top_backpressure top_slow_memory top_tiny_picture \
 	top_strip_row top_strip_column top_tight_pitch top_read_errors top_read_errors_decerr \
-	top_r2_runs top_r3_fme_race top_r4_edge_walk top_r4_edge_near top_r11_nostop
+	top_r2_runs top_r3_fme_race top_r4_edge_walk top_r4_edge_near top_r11_nostop \
+	top_sizes_walk10_a top_sizes_walk10_b top_sizes_walk8_a top_sizes_walk8_b top_op_points \
+	top_caps top_partial_w200 top_partial_w216 top_partial_w240 \
+	top_edge48_sizes_32_64 top_cycles_8_16 top_target_worst_case top_target_planted \
+	top_target_traffic
+
+# Average on rows 0 and 1 of every content clip, summed over the clips by one more test. The
+# texture clip serves the other targets and is left out.
+TOP_AVERAGE_LIMIT := 1975
+TOP_AVERAGE_CLIPS := $(filter-out tex10,$(shell awk '$$1 !~ /^\#/ && NF { print $$1 }' \
+	$(TOP_CLIP_LIST)))
+TOP_AVERAGE_TESTS := $(addprefix top_average_,$(TOP_AVERAGE_CLIPS))
+$(foreach clip,$(TOP_AVERAGE_CLIPS),$(eval top_average_$(clip)_ARGS := --test run --clip $(clip) \
+	--ctus '*:0,*:1' $(TOP_TARGET_MODES) --target average --target-limit $(TOP_AVERAGE_LIMIT)))
+TOP_TESTS += $(TOP_AVERAGE_TESTS)
 
 $(foreach test,$(TOP_TESTS),$(eval $(test)_ARGS += --name $(test) \
-	--seed $$(or $$($(test)_SEED),1)))
+	--seed $$(or $$($(test)_SEED),1) --clip-dir $(BUILD)/clips))
 $(foreach test,$(TOP_TESTS),$(eval $(call sim_test,$(test),top)))
 $(addprefix test-,$(TOP_TESTS)): | $(TOP_CLIPS)
+
+TEST_TARGETS += test-top_target_average
+.PHONY: test-top_target_average
+test-top_target_average: $(addprefix test-,$(TOP_AVERAGE_TESTS)) | test-start
+	@$(call run_test,top_target_average,awk -v limit=$(TOP_AVERAGE_LIMIT) -v name=top_target_average \
+		-f dv/tests/average.awk $(foreach test,$(TOP_AVERAGE_TESTS),$(BUILD)/tests/$(test)/log))
 
 # whole frames of every clip, outside CI
 TOP_LONG_RESULTS := $(BUILD)/results-long.txt
@@ -116,18 +168,37 @@ TOP_LONG_RUNS := \
 	"beyond64 --ctus all --cap 240 --satd --check-passes" \
 	"flat10 --ctus all --cap 240 --lambda 0x10000 --mvp 5,9" \
 	"pan10 --ctus all --cap 240 --ref-frame 1 --cur-frame 2 --random-modes" \
-	"noise10 --cur-frame 0 --ctus all --cap 240 --nostop --res-ready 100 --res-stall 0"
+	"noise10 --cur-frame 0 --ctus all --cap 240 --nostop --res-ready 100 --res-stall 0" \
+	"tex10 --size 1024x128 --ctus all $(TOP_TARGET_MODES) --nostop --target worst_case \
+		--target-limit 3900" \
+	"tex10 --ctus all --plant --cap 240 --sizes 0x3 --lambda 0 --target planted \
+		--target-limit 95" \
+	"edge64 --ctus all --plant --cap 240 --sizes 0x3 --lambda 0 --target planted \
+		--target-limit 95" \
+	"tex10 --ctus 0-15:2 --cap 16 --target traffic --target-limit 6" \
+	"tex10 --size 328x112 --depth 8 --ctus edges --cap 24 --walk 3" \
+	$(foreach clip,$(TOP_AVERAGE_CLIPS),"$(clip) --ctus all $(TOP_TARGET_MODES) --target average \
+		--target-limit $(TOP_AVERAGE_LIMIT) --name top_long_average_$(clip)")
 
+# the average runs name themselves, so their logs can be summed after the loop
 .PHONY: test-long
 test-long: $(TOP_MODEL) $(TOP_CLIPS)
 	@rm -f $(TOP_LONG_RESULTS); mkdir -p $(BUILD)/tests-long; index=0; \
 	for run in $(TOP_LONG_RUNS); do \
-		index=$$((index + 1)); name=top_long_$$index; log=$(BUILD)/tests-long/$$name.log; \
-		if $(TOP_MODEL) --test run --name $$name --seed $$index --clip $$run \
-			--max-cycles 200000000 $(call SIM_RANDOM_START,$$index) > $$log 2>&1; \
+		index=$$((index + 1)); name=top_long_$$index; \
+		case $$run in *--name*) name=$${run##*--name }; run=$${run% --name *};; esac; \
+		log=$(BUILD)/tests-long/$$name.log; \
+		if $(TOP_MODEL) --test run --name $$name --seed $$index --clip-dir $(BUILD)/clips \
+			--clip $$run --max-cycles 200000000 $(call SIM_RANDOM_START,$$index) > $$log 2>&1; \
 		then result=PASS; else result=FAIL; fi; \
 		echo "$$result $$name ($$run)" | tee -a $(TOP_LONG_RESULTS); \
 	done; \
+	log=$(BUILD)/tests-long/top_long_average.log; \
+	if awk -v limit=$(TOP_AVERAGE_LIMIT) -v name=top_long_average -f dv/tests/average.awk \
+		$(foreach clip,$(TOP_AVERAGE_CLIPS),$(BUILD)/tests-long/top_long_average_$(clip).log) \
+		> $$log 2>&1; then result=PASS; else result=FAIL; fi; \
+	grep '^target' $$log || true; \
+	echo "$$result top_long_average" | tee -a $(TOP_LONG_RESULTS); \
 	passed=$$(grep -c '^PASS ' $(TOP_LONG_RESULTS) || true); \
 	failed=$$(grep -c '^FAIL ' $(TOP_LONG_RESULTS) || true); \
 	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]

@@ -1,0 +1,126 @@
+Design review
+=============
+
+The architecture was reviewed against the requirements before design work,
+by working concrete cases through it, and a second time by reading it
+against the requirements alone. Every fault that could be shown with a case
+is listed here with the fix that went into the design and the test or run
+that covers it. Tests are named as ``make test`` runs them. A finding whose
+part is not built yet is marked so, and its rule is already in the
+specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - One current-row delay line shared by interleaved PU contexts. An
+       expansion pass of PU A after the centre pass of PU B reads B's rows.
+     - High
+     - One delay line per context, fed only during that context's passes.
+     - tz_engine, tz_engine_seed2 and tz_engine_n8 interleave contexts at random PU positions and check every integer winner against the model. Every top-level test checks every PU bit-exactly.
+   * - R2
+     - Region-reduced window replicas with 16 column slots lose the
+       look-ahead stripes of the next CTU, so two stripes per CTU overwrite
+       stripes in use.
+     - High
+     - Every replica has the same 18 column slots, and a stripe lives in slot
+       ``stripe mod 18``.
+     - top_r2_runs (five consecutive CTUs per row on grain content, every quadrant bit-exact), the window-slot assertion of the CTU controller's checker, ctu_ctrl.
+   * - R3
+     - The current-block half is refilled for CTU k+2 while the refinement
+       of CTU k still reads it, so results depend on memory latency.
+     - High
+     - A half is written only after its previous CTU has streamed out, which
+       is after every engine reported it done.
+     - top_r3_fme_race (refinement-bound CTUs on a zero-latency memory), the current-half assertion of the CTU controller's checker.
+   * - R4
+     - Out-of-range candidates were not charged, so a search walking the
+       range edge took about 30 passes at cap 240.
+     - High
+     - Every listed point of an issued expansion is charged. A PU takes at
+       most ``1 + ceil((cap - 1) / 16)`` passes.
+     - top_r4_edge_walk and top_r4_edge_near (pans near and beyond 64 samples, pass bound and charge checked per PU), the model's own range-edge checks.
+   * - R5
+     - 4320p30 has 68 CTU rows, so it needs 1,961 cycles per CTU, and each
+       row start adds a window reload.
+     - Medium
+     - The design aims at 1,940 and 3,850 cycles per CTU over whole rows
+       with memory latency. The targets stay 1,975 and 3,900.
+     - top_target_worst_case and top_target_average, over whole CTU rows with the memory model's random latency.
+   * - R6
+     - The 8x8 decision loop had no slack with three contexts, and 16 PUs
+       on three contexts leave one alone at the end.
+     - Medium
+     - Four contexts for 8x8, and a free context may start a PU of the next
+       CTU.
+     - tz_engine_n8 (pass issue rate and the 24-cycle loop at cap 240), top_cycles_8_16.
+   * - R7
+     - The 8x8 refinement budget of 72 cycles per PU could not be reached.
+     - Medium
+     - The budget is 84 cycles for 8x8. No CTU budget changes.
+     - fme_n8 (cycles per PU against 84, and the measured job interval).
+   * - R8
+     - Reset with eight bursts outstanding. An interconnect that keeps its
+       data lands stale beats in the reload after reset.
+     - High
+     - The APB master, the AXI interconnect and the result consumer share
+       the block's reset. STOP, IDLE and QUEUE_EMPTY let software drain
+       first.
+     - top_reset_traffic (reset with eight bursts outstanding and inside a streamed CTU, an access in the first cycle after reset), top_quiesce.
+   * - R9
+     - Operating-point, debug and mode registers rewritten while CTUs are
+       queued change CTUs that were already pushed.
+     - High
+     - Every value is copied at the push, the operating point resolved into
+       a size mask, and travels with the CTU.
+     - top_shadow and top_op_points (operating-point, DEBUG and staging registers rewritten while CTUs are queued and in search).
+   * - R10
+     - Valid, invalid, valid in one row. The third continues the invalid
+       descriptor's window, whose stripes were never fetched.
+     - Medium
+     - A record of the window actually held, written only when a fetch is
+       issued. Invalid descriptors never touch it.
+     - top_invalid_middle, ctu_ctrl (valid, invalid, valid in one row).
+   * - R11
+     - On static content the debug bit did not drive a PU to the cap, so the
+       worst case was never measured.
+     - Medium
+     - The NOSTOP bit disables both stop rules until the cap is charged.
+     - top_r11_nostop and top_target_worst_case (every PU charged exactly the cap).
+   * - R12
+     - Forced edge blocks of a disabled size were gated off or dropped, so
+       the block hung or rows got no PU.
+     - Medium
+     - Forced blocks enter the search map, and the effective size mask
+       derived from it starts engines and clocks.
+     - top_partial_w200, top_partial_w216, top_partial_w240, top_edge_partial, top_edge48_sizes_32_64, ctu_maps (every size mask), partition_all.
+   * - S1
+     - Height 2160, CTU at Y = 2112, sizes 32 and 64. The forced 16x16
+       blocks in rows 32 to 47 put 16x16 into the CTU mask, so the upper
+       32x32 blocks competed against stale 16x16 table entries or against
+       a size the user disabled.
+     - High
+     - A per-block search map decides what is searched and what competes.
+       The split option of an inside block exists only when an enabled size
+       is smaller.
+     - top_edge48_sizes_32_64, ctu_maps, partition_all and partition_mixed, the model's block-map checks.
+   * - S2
+     - Two invalid descriptors between a row's last CTU and the next row's
+       first. Counting descriptors, the reload waits for two CTUs that were
+       never fetched and overwrites the window of the CTU still in search.
+     - High
+     - Release rules and slot numbering count fetched CTUs only.
+     - top_invalid_row_break, ctu_ctrl (two invalid descriptors before a reload while the row's last CTU is in search).
+   * - S3
+     - STOP and wait for IDLE before a reset. Either queued descriptors are
+       lost or, if IDLE includes the queue, it never rises.
+     - Medium
+     - IDLE ignores the queue and QUEUE_EMPTY is separate. To lose nothing,
+       software stops pushing, leaves STOP low and waits for both.
+     - top_quiesce, ctu_ctrl (STOP, IDLE and QUEUE_EMPTY).
