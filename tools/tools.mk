@@ -47,30 +47,84 @@ endef
 ELAB_CMD = gatesyn lint --top $(ELAB_TOP) --rules chip --no-latches \
 	--blackbox $(CLOCK_GATE_MODULE) -F $(ELAB_LIST)
 
-# Synthesis takes its libraries and unused cells from the layout config, so both see the same
-# slow corner with the memory macros last. The clock gate cell is instantiated by hand, so it
-# is left usable.
+# Synthesis runs once for each unit of syn/units.txt (unit, top module, parameters and black
+# boxes), or for those named in SYNTH_UNITS, from the same file list, config and constraints.
+# Libraries, unused cells and the memory limit come from the layout config, so synthesis sees
+# the same slow corner with the memory macros last. The clock gate cell is instantiated by hand,
+# so it is left usable.
 SYNTH_DIR := $(BUILD)/synth
-SYNTH_NETLIST = $(SYNTH_DIR)/$(SYNTH_TOP).v
+SYNTH_UNIT_TABLE := syn/units.txt
+comma := ,
+SYNTH_UNIT_ROWS := $(shell sed 's/\#.*//' $(SYNTH_UNIT_TABLE) | \
+	awk 'NF { $$1 = $$1; gsub(/ /, ","); print }')
+synth_unit_row = $(subst $(comma), ,$(filter $(1)$(comma)%,$(SYNTH_UNIT_ROWS)))
+synth_unit_parameters = $(foreach word,$(wordlist 3,99,$(call synth_unit_row,$(1))),$\
+	$(if $(findstring =,$(word)),$(word)))
+synth_unit_boxes = $(patsubst blackbox:%,%,$(filter blackbox:%,$(call synth_unit_row,$(1))))
+SYNTH_UNITS ?= $(foreach row,$(SYNTH_UNIT_ROWS),$(firstword $(subst $(comma), ,$(row))))
 LAYOUT_FLOW = env -u MAKEFLAGS -u MAKELEVEL make --no-print-directory -f $$FLOW_HOME/Makefile \
 	DESIGN_CONFIG=$(ROOT)/$(LAYOUT_CONFIG) DESIGN_NAME=$(SYNTH_TOP) WORK_HOME=$(ROOT)/$(PNR_DIR)
 layout_variable = $$($(LAYOUT_FLOW) print-$(1) | sed -n 's/^$(1): //p')
-SYNTH_FLAGS = --top $(SYNTH_TOP) --reset $(SYNTH_RESET) -D $(SYNTH_DEFINE) --same-polarity \
-	--threads $(SIM_JOBS) --sdc $(SYNTH_SDC) -F $(SYNTH_LIST)
 
-# synthesize, then fail if the estimate misses the clock
-define SYNTH_RECIPE
+# one unit alone is also the top for layout and equivalence
+ifeq ($(words $(SYNTH_UNITS)),1)
+SYNTH_TOP := $(word 2,$(call synth_unit_row,$(SYNTH_UNITS)))
+SYNTH_UNIT_DIR := $(SYNTH_DIR)/$(SYNTH_UNITS)
+SYNTH_NETLIST = $(SYNTH_UNIT_DIR)/netlist.v
+endif
+
+.PHONY: synth-settings
+synth-settings:
 	@test -n "$${FLOW_HOME:-}" || { echo "synth: FLOW_HOME is not set" >&2; exit 1; }
 	@test -f $(SYNTH_LIST) || { echo "synth: $(SYNTH_LIST) not found" >&2; exit 1; }
-	@rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR)
+	@test -n "$(SYNTH_UNITS)" || { echo "synth: no unit in $(SYNTH_UNIT_TABLE)" >&2; exit 1; }
+	@mkdir -p $(SYNTH_DIR)
 	@set -f; libs=$(call layout_variable,WC_LIB_FILES); \
 	dont_use=$(call layout_variable,DONT_USE_CELLS); \
+	memory_bits=$(call layout_variable,SYNTH_MEMORY_MAX_BITS); \
 	test -n "$$libs" || { echo "synth: the layout config gives no libraries" >&2; exit 1; }; \
-	gatesyn $(SYNTH_FLAGS) $$(printf -- '--lib %s ' $$libs) \
-		$$(for cell in $$dont_use; do [ "$$cell" = 'ICG*' ] || printf -- '--dont-use %s ' "$$cell"; done) \
-		--stages $(SYNTH_DIR)/stages --stat $(SYNTH_DIR)/cells.txt -o $(SYNTH_NETLIST) \
-		2>&1 | tee $(SYNTH_DIR)/synth.log
-	@grep -q 'FLOW-040.* is met' $(SYNTH_DIR)/synth.log || { echo "synth: the clock is not met" >&2; exit 1; }
+	test -n "$$memory_bits" || { echo "synth: the layout config gives no memory limit" >&2; exit 1; }; \
+	{ echo "libs=$$libs"; \
+	echo "dont_use=$$(for cell in $$dont_use; do [ "$$cell" = 'ICG*' ] || printf '%s ' "$$cell"; done)"; \
+	echo "memory_bits=$$memory_bits"; } > $(SYNTH_DIR)/settings.txt
+
+# $(call synth_unit,UNIT) synthesizes one unit into $(SYNTH_DIR)/UNIT and keeps the layout
+# estimate's verdict and the speed-first estimate beside the reports
+define synth_unit
+.PHONY: synth-$(1)
+synth-$(1): synth-settings
+	@test -n "$(word 2,$(call synth_unit_row,$(1)))" || \
+		{ echo "synth: unit $(1) is not in $(SYNTH_UNIT_TABLE)" >&2; exit 1; }
+	@rm -rf $(SYNTH_DIR)/$(1) && mkdir -p $(SYNTH_DIR)/$(1)
+	@echo "synth $(1)"
+	@mapfile -t settings < $(SYNTH_DIR)/settings.txt; \
+	if ! gatesyn tools/synth.tcl top=$(word 2,$(call synth_unit_row,$(1))) \
+		"parameters=$(call synth_unit_parameters,$(1))" "blackboxes=$(call synth_unit_boxes,$(1))" \
+		list=$(SYNTH_LIST) \
+		define=$(SYNTH_DEFINE) sdc=$(SYNTH_SDC) reset=$(SYNTH_RESET) out=$(SYNTH_DIR)/$(1) \
+		threads=$(SIM_JOBS) "$$$${settings[@]}" > $(SYNTH_DIR)/$(1)/synth.log 2>&1; then \
+		grep -v '^Warning' $(SYNTH_DIR)/$(1)/synth.log | tail -n 20 >&2; \
+		echo "synth: $(1) did not synthesize" >&2; exit 1; fi
+	@log=$(SYNTH_DIR)/$(1)/synth.log; \
+	grep -h '\[FLOW-04[012]\]' $$$$log > $(SYNTH_DIR)/$(1)/clock.txt || true; \
+	speed=$$$$(sed -n 's/.*\[FLOW-041\].* a build for speed would have some \([0-9]*\) ps .*/\1/p' \
+		$$$$log); \
+	echo "speed first slack $$$${speed:-none}" > $(SYNTH_DIR)/$(1)/speed.rpt
+endef
+$(foreach unit,$(SYNTH_UNITS),$(eval $(call synth_unit,$(unit))))
+
+synth: $(addprefix synth-,$(SYNTH_UNITS))
+
+# the summary fails on negative slack, and each unit must also meet the clock by the note
+define SYNTH_RECIPE
+	@status=0; \
+	python3 syn/timing_report.py $(addprefix $(SYNTH_DIR)/,$(SYNTH_UNITS)) | \
+		tee $(SYNTH_DIR)/summary.txt || status=1; \
+	for unit in $(SYNTH_UNITS); do \
+		grep -q 'FLOW-040.* is met' $(SYNTH_DIR)/$$unit/clock.txt || \
+			{ echo "synth: $$unit does not meet the clock" >&2; status=1; }; \
+	done; \
+	exit $$status
 endef
 
 # Layout runs the stock flow on the placer and router, from the synthesized netlist. The flow
@@ -80,6 +134,8 @@ PNR_RESULTS = $(PNR_DIR)/results/asap7/$(LAYOUT_NAME)/base
 PNR_LOGS = $(PNR_DIR)/logs/asap7/$(LAYOUT_NAME)/base
 
 define PNR_RECIPE
+	@test $(words $(SYNTH_UNITS)) -eq 1 || \
+		{ echo "pnr: name one unit of $(SYNTH_UNIT_TABLE) in SYNTH_UNITS" >&2; exit 1; }
 	@rm -rf $(PNR_DIR) && mkdir -p $(PNR_RESULTS)
 	@cp $(SYNTH_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
 	@cp $(SYNTH_SDC) $(PNR_RESULTS)/1_2_yosys.sdc
@@ -96,18 +152,24 @@ define PNR_RECIPE
 			"hold violations": final["finish__timing__drv__hold_violation_count"] == 0}; \
 		[print("pnr:", name, "ok" if good else "FAILED") for name, good in checks.items()]; \
 		sys.exit(0 if all(checks.values()) else 1)'
+	$(LAYOUT_FLOW) OPENROAD_EXE=$$(command -v laypnr) run RUN_SCRIPT=$(ROOT)/syn/layout_check.tcl \
+		RUN_LOG_NAME_STEM=7_layout_check
 	$(call EQ_RECIPE,$(PNR_RESULTS)/6_final.v)
 endef
 
-# Equivalence of a netlist with the RTL, register by register. The checker refuses inputs in
-# its working folder, so they are copied one folder below it.
+# Equivalence of a netlist with the RTL from a reset of four clocks. Registers are not paired
+# one to one, because synthesis removes those that the reset leaves constant (unwritable mode
+# bits). The checker refuses inputs in its working folder, so they are copied one folder below it.
 EQ_DIR := $(BUILD)/eq
 define EQ_RECIPE
 	@rm -rf $(EQ_DIR) && mkdir -p $(EQ_DIR)/in
 	@cp $(1) $(EQ_DIR)/in/netlist.v
-	@cp -r $(SYNTH_DIR)/stages $(EQ_DIR)/in/stages
+	@cp -r $(SYNTH_UNIT_DIR)/stages $(EQ_DIR)/in/stages
 	@set -f; libs=$(call layout_variable,WC_LIB_FILES); \
-	gatesyn ref --top $(SYNTH_TOP) -D $(SYNTH_DEFINE) -F $(SYNTH_LIST) $$(printf -- '--lib %s ' $$libs) \
+	gatesyn ref --top $(SYNTH_TOP) -D $(SYNTH_DEFINE) \
+		$(addprefix -G ,$(call synth_unit_parameters,$(SYNTH_UNITS))) \
+		$(addprefix --blackbox ,$(call synth_unit_boxes,$(SYNTH_UNITS))) \
+		-F $(SYNTH_LIST) $$(printf -- '--lib %s ' $$libs) \
 		-o $(EQ_DIR)/in/reference.v --findings $(EQ_DIR)/reference.found; \
 	{ echo "input_paths:"; \
 	echo "  - ['in/reference.v', 'in/reference.v.boxes']"; \
@@ -115,9 +177,10 @@ define EQ_RECIPE
 	echo "verilog_design1_top: '$(SYNTH_TOP)'"; \
 	echo "verilog_design2_top: '$(SYNTH_TOP)'"; \
 	echo "liberty_files: [$$(printf "'%s', " $$libs | sed 's/, $$//')]"; \
-	echo "mode: strict"; \
-	echo "registers: paired"; \
-	echo "polarity: either"; \
+	echo "mode: reset"; \
+	echo "registers: free"; \
+	echo "reset: {$(SYNTH_RESET): 0}"; \
+	echo "reset_cycles: 4"; \
 	echo "controls: plain"; \
 	echo "golden_x: free"; \
 	echo "coarse_cells: true"; \
