@@ -14,6 +14,10 @@ MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 \
 export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 
+# The ram wrappers keep an array of over 4,096 bits in flops where no macro tiling is smaller
+# (the interpolation buffers of 5 words of 1,904 bits), so synthesis takes larger arrays.
+export SYNTH_MEMORY_MAX_BITS = 16384
+
 # slow and fast corners
 export CORNER = WC
 export CORNERS = WC BC
