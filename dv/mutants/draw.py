@@ -20,7 +20,8 @@ TABLE_HEAD = [
     "# dv/mutants/draw.py with shuf from the seed in dv/mutants/seed. A row leaves the table only",
     "# if it does not build or its line is gone, and later draws only append rows. A row whose",
     "# text has moved to exactly one other line of its file is re-anchored there, and when the",
-    "# text is on no line or on several, the line is gone.",
+    "# text is on no line or on several, the line is gone. A row whose test is proof is proved",
+    "# equivalent by the miter in dv/mutants/proofs under its id instead of being tested.",
 ]
 COLUMNS = ["id", "file", "line", "unit", "class", "operator", "old", "new", "test"]
 

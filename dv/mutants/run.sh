@@ -157,7 +157,7 @@ baseline() {
 
 # the miter of a proof row, on the original file and the mutated copy of its module
 prove() {
-  local id=$1 dir=$2 file=$3 module here log mode depth
+  local id=$1 dir=$2 file=$3 module here log mode depth status
   module=$(basename "$file" .sv)
   here=$dir/dv/mutants/proofs/$id
   log=$here/proof.log
@@ -176,15 +176,35 @@ prove() {
 
   status=0
   (cd "$here" && timeout -k 30 "$proof_timeout" sby -f miter.sby) > "$log" 2>&1 || status=$?
-  mode=$(awk '$1 == "mode" { print $2; exit }' "$here/miter.sby")
-  depth=$(awk '$1 == "depth" { print $2; exit }' "$here/miter.sby")
+  # the proving task and its depth, with or without task prefixes
+  read -r mode depth < <(awk '
+    {
+      task = ""
+      text = $0
+      if (match(text, /^[A-Za-z0-9_]+:/)) {
+        task = substr(text, 1, RLENGTH)
+        text = substr(text, RLENGTH + 1)
+      }
+      split(text, field, " ")
+      if (field[1] == "mode") mode[task] = field[2]
+      if (field[1] == "depth") depth[task] = field[2]
+    }
+    END {
+      for (task in mode) {
+        if (mode[task] == "prove" || mode[task] == "bmc") {
+          print mode[task], (task in depth) ? depth[task] : 20
+          exit
+        }
+      }
+      print "none", 0
+    }' "$here/miter.sby")
   if [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
     record proof-undecided "stopped after ${proof_timeout} s"
   elif grep -q 'DONE (PASS' "$log" && [ "$status" -eq 0 ]; then
     case $mode in
-      prove) record equivalent "k-induction closed, depth ${depth:-20}" ;;
-      bmc) record equivalent "bounded, depth ${depth:-20}" ;;
-      *) record proof-undecided "mode ${mode:-none} is no proof" ;;
+      prove) record equivalent "k-induction closed at depth $depth" ;;
+      bmc) record equivalent "bounded proof to depth $depth" ;;
+      *) record proof-undecided "no task of mode prove or bmc" ;;
     esac
   elif grep -q 'DONE (FAIL' "$log"; then
     record proof-failed "$(grep -m1 'failed assertion' "$log" | sed 's/.*summary: *//' | cut -c1-200)"
@@ -195,7 +215,7 @@ prove() {
 
 # one row: copy, apply, check, run, and write build/mutants/ID.result
 mutant() {
-  local id file line unit class operator old new tests dir key seconds limit start status found
+  local id=$1 file line unit class operator old new tests dir key seconds limit start status found
   IFS=$'\t' read -r id file line unit class operator old new tests < <(row_of "$id")
   dir=$work/$id
   start=$(date +%s)
@@ -383,7 +403,7 @@ while IFS=$'\t' read -r id _ _ _ _ _ result _; do
     killed | equivalent) ;;
     survived)
       if printf '%s\n' "${waived[@]}" | grep -qx "$id"; then
-        echo "$id survived, waived"
+        echo "$id survived, waived: $(grep -m1 "^$id"$'\t' "$waivers" | cut -f2 | cut -c1-100)"
       else
         echo "mutants: $id survived" >&2
         status=1

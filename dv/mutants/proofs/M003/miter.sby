@@ -1,0 +1,24 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 8
+cover: mode cover
+cover: depth 12
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang alt_me_pkg.sv alt_me_tz_pkg.sv alt_me_tz_sad_tree.sv alt_me_tz_sad.sv mutant.sv miter.sv --top miter
+prep -top miter
+
+[files]
+../../../../rtl/alt_me_pkg.sv
+../../../../rtl/alt_me_tz_pkg.sv
+../../../../rtl/alt_me_tz_sad_tree.sv
+../../../../rtl/alt_me_tz_sad.sv
+mutant.sv
+miter.sv
