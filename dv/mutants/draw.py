@@ -21,7 +21,9 @@ TABLE_HEAD = [
     "# if it does not build or its line is gone, and later draws only append rows. A row whose",
     "# text has moved to exactly one other line of its file is re-anchored there, and when the",
     "# text is on no line or on several, the line is gone. A row whose test is proof is proved",
-    "# equivalent by the miter in dv/mutants/proofs under its id instead of being tested.",
+    "# equivalent by the miter in dv/mutants/proofs under its id instead of being tested. A new",
+    "# row lists every test of its unit, and once a run has killed it, only the fastest of the",
+    "# tests that kill it.",
 ]
 COLUMNS = ["id", "file", "line", "unit", "class", "operator", "old", "new", "test"]
 

@@ -15,7 +15,6 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 waivers=$root/dv/mutants/waivers.tsv
 work=$root/build/mutants
-proofs=$root/dv/mutants/proofs
 jobs=${MUTANT_JOBS:-$(nproc)}
 make_jobs=${MUTANT_MAKE_JOBS:-1}
 sim_jobs=${MUTANT_SIM_JOBS:-2}
@@ -308,6 +307,12 @@ esac
 test -f "$table" || { echo "mutants: $table not found" >&2; exit 1; }
 command -v slang > /dev/null || { echo "mutants: slang not found" >&2; exit 1; }
 command -v rsync > /dev/null || { echo "mutants: rsync not found" >&2; exit 1; }
+
+# the table is committed before any run that uses it
+if ! git -C "$root" diff --quiet "${MUTANT_TREE:-HEAD}" -- dv/mutants/mutants.tsv 2> /dev/null; then
+  echo "mutants: the table differs from ${MUTANT_TREE:-HEAD} or is not in git, commit it first" >&2
+  exit 1
+fi
 
 # the rows to run
 if [ $# -gt 0 ]; then
