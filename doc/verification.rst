@@ -278,6 +278,43 @@ the worst case on 1024x128 (16 CTUs a row), planted motion on the whole
 texture clip and on ``edge64``, traffic on a row of 16 CTUs, and the average
 on whole frames of every content clip.
 
+On rows as long as those of 4320p the average is measured by ``make
+test-long-8k``, which ``make test-long`` also runs. Each clip of
+``dv/tests/cases/clips_8k.txt`` repeats the top 128 rows of a content clip
+side by side to 7680 samples at 10 bits, so a row holds 120 CTUs and every CTU
+sees the content and motion that it sees in CI. ``mandel8`` has no such clip
+because it differs from ``mandel10`` only in its sample format. Every row is a
+run of its own, in the modes of the average and with the memory's random
+latency, and the scoreboard compares every record with the model. A clip's
+figure is printed by ``top_long_average_CLIP_8k`` and is not held to the limit.
+``top_long_target_average_8k`` sums every row of every clip and fails above
+1,975. The figures below come from ``make test-long-8k`` on row 0 of every
+clip and on row 1 of ``pan10``, ``pan8``, ``mandel10`` and ``zoom10``. Row 1 of
+the other eight clips was not run. Over row 0 of the twelve clips the average
+is 1,825 cycles per CTU, and over both rows of the four clips it is 1,694. The
+CI column is ``top_target_average`` with the same build, in which ``pan8``,
+``mandel8``, ``flat8`` and ``mpan8`` run at 8 bits.
+
+==========  ===================  ===================  ===================
+Clip        CI, rows 0 and 1     7680 wide, row 0     7680 wide, row 1
+            (cycles per CTU)     (cycles per CTU)     (cycles per CTU)
+==========  ===================  ===================  ===================
+pan10       2,091                1,671                1,653
+pan8        2,035                1,666                1,769
+mandel10    2,458                1,846                1,855
+mandel8     2,400                no clip              no clip
+zoom10      2,236                1,525                1,569
+noise10     2,163                1,790                not run
+grain10     2,407                2,009                not run
+flat10      2,113                1,664                not run
+flat8       1,996                1,664                not run
+mpan10      2,567                2,067                not run
+mpan8       2,419                1,892                not run
+edge64      2,564                2,047                not run
+beyond64    2,593                2,057                not run
+all clips   2,326                1,825
+==========  ===================  ===================  ===================
+
 Test plan
 ---------
 
@@ -367,6 +404,174 @@ top_target_traffic            reference traffic, see Targets                    
 Every test starts the design from random register values, and runs with
 random backpressure, memory latency and stalls unless its row says
 otherwise.
+
+Coverage
+--------
+
+``make coverage`` measures line, branch and cover point coverage with
+Verilator, because the simulator counts none. It builds the top-level
+testbench with every assertion, the bound checkers and the cover points of
+``dv/sva/alt_me_cover.sv``, and runs the top-level tests of ``make test``.
+Every unit testbench is built and run the same way. The results are merged,
+and the figures of every file of ``rtl/`` and of the whole design are written
+to ``build/coverage/summary.txt``, with the uncovered lines in
+``build/coverage/uncovered.txt``. The target fails when the lines or the
+branches of ``rtl/`` are below 90%, when a cover point is missed, or when a
+run fails that the known issues do not list.
+
+A line is covered when a statement block that contains it has run. The
+branches are both arms of every ``if`` and of every conditional operator, and
+case items count as lines. Points are merged over instances, parameter copies
+and runs, so a line is covered once any instance reaches it in any test.
+Continuous assignments carry no point.
+
+``dv/coverage/exclusions.txt`` lists the excluded lines, each with its
+reason: functions that are evaluated only at elaboration, state defaults that
+only an unused encoding reaches, and function arms that end in a ``return``.
+Verilator 5.052 never counts such an arm even when it runs, so those arms are
+checked only through the results.
+
+The cover points observe the nets between the units of ``alt_me_top`` and its
+ports. The slide and reload labels of a window fetch follow the window
+continuation rule of the design specification, applied to the descriptors
+that leave the queue.
+
+==============================  ==============================================================
+Cover point                     Event
+==============================  ==============================================================
+``c_sizes_*``                   a fetched CTU with each size mask of two to four sizes
+``c_fme_*``                     each refinement metric and search mode at 8 and 10 bits
+``c_ctu_interior``              a whole CTU with a neighbour on every side
+``c_ctu_top_left``              the CTU at (0, 0), whose window is clipped on two sides
+``c_ctu_right_partial``         a CTU cut by the right edge only
+``c_ctu_bottom_partial``        a CTU cut by the bottom edge only
+``c_ctu_corner_partial``        a CTU cut by both edges
+``c_ctu_bottom_right``          the last CTU of the picture
+``c_ctu_one_stripe``            a CTU with 16 columns in the picture
+``c_ctu_forced``                a searched block of a size that is not enabled
+``c_desc_invalid``              an invalid descriptor leaves the queue
+``c_desc_slide``                a CTU continues the window
+``c_desc_slide_mode_change``    a continuing CTU with other modes, lambda or predictor
+``c_queue_full_push``           a push refused with the queue full
+``c_push_with_pop``             a push accepted in the cycle a descriptor leaves the queue
+``c_stop_held``                 STOP with descriptors held and STATUS.IDLE high
+``c_error_current``             an error response in a current-block fetch
+``c_error_slide``               an error response in the window fetch of a continuing CTU
+``c_error_reload``              an error response in the window fetch of a reloading CTU
+``c_error_flag_streamed``       a header with the read-error flag is taken
+``c_nostop_at_cap``             a PU under NOSTOP charged exactly its cap
+``c_nostop_cap_max``            a CTU started with NOSTOP and cap 240
+``c_cap_reached``               a PU without NOSTOP that reaches its cap
+``c_stopped_early``             a PU that stops below its cap
+``c_cap_one``                   a CTU started with cap 1
+``c_tie_*``                     own and split cost equal in the merge of a whole CTU, at
+                                16x16, 32x32 and 64x64
+``c_vector_at_range``           a PU vector at -256 or 256 quarter samples
+``c_vector_quarter``            a PU vector at odd quarter samples in both directions
+``c_eight_outstanding``         eight bursts outstanding
+``c_result_stall``              ``res_valid`` held for 32 cycles without ``res_ready``
+``c_reset_with_bursts``         ``rst_n`` falls with bursts outstanding
+``c_reset_with_result``         ``rst_n`` falls with a result beat offered
+``c_apb_after_reset``           an APB setup phase in the first cycle after ``rst_n`` rises
+==============================  ==============================================================
+
+Formal proofs
+-------------
+
+``make formal`` proves, with SymbiYosys, the properties of four units that
+random simulation reaches least often. Each unit has a wrapper in
+``dv/formal``: a small top that instantiates the unit at a reduced size,
+drives its inputs under assumptions that describe what its neighbours do, and
+checks the properties with immediate assertions. A job has one task per size.
+The tasks run at once, each in its own folder under ``build/formal``, and the
+target prints one line per task with its name, mode, depth and result. It
+fails on any result other than a pass, and on a task that does not run or
+does not finish within 15 minutes. The whole target takes about four minutes
+on an eight-core machine, most of it in the cover task of the CTU controller.
+
+The properties are proved by k-induction. Each wrapper also asserts
+invariants on the internal state of its unit (queue pointers against
+occupancy, the descriptors in flight against the pop order, the slot states
+against the progress of the engines, the commands in flight against the
+window of each slot), which make the properties inductive at depth 1. The
+invariants are proved with the properties, so a pass holds in every state the
+wrapper can reach and not only up to a depth. A failed property is reported
+with its step and a trace in the task folder. An induction step that fails
+without a counterexample ends as unknown, which fails the target as well.
+
+Each job also has a cover task that must reach the cases of its properties in
+one trace, so that the assumptions cannot leave a proof vacuous. The cover of
+the CTU controller runs on one row of valid descriptors against a fetcher that
+completes every command in the next cycle, which brings the trace down to 38
+cycles. The merge of a fetched CTU takes about 90 cycles, beyond the reach of
+a cover in the time available, so the partition cover streams a bad
+descriptor only.
+
+Every property is also written as a concurrent assertion in the checker of
+its unit in ``dv/sva``, so each simulation that binds the checkers checks it
+as well. The FIFO checker compares every entry that leaves with a copy kept in
+push order, which is the token argument applied to every push.
+
+=====================  ==============================================  ====================  ===========
+Tasks                  Properties                                      Size                  Depth
+=====================  ==============================================  ====================  ===========
+``fifo_entries*``      A push chosen by the solver leaves with its     width 4, depth 1, 3,  induction 1
+                       data after exactly the entries held when it     4 and 16
+                       went in, so nothing is lost, duplicated or
+                       reordered. The count equals the occupancy, and
+                       ``in_ready`` and ``out_valid`` follow it.
+``fetch_issue_prove``  At most eight bursts are outstanding. ARVALID   full, runs of 1 to    induction 1
+                       holds with a stable address and length until    255 beats at any
+                       ARREADY. ARLEN is at most 15, the address is a  address
+                       multiple of 32 and no burst crosses 4 KB. The
+                       bursts of a run follow each other and cover it
+                       exactly.
+``ctu_ctrl_engines*``  A start never finds its slot in search, so at   engines 0x01 and      induction 1
+                       most two CTUs are in search. No window command  0x41, pictures up to
+                       is offered for a slot in the window of a        504x248, 16 fetch
+                       started CTU that a present engine has not       commands in flight,
+                       released, and no CTU starts while a window      4 partition jobs
+                       command for one of its slots is offered or in
+                       flight. Partition jobs leave in pop order, one
+                       per descriptor, with its bad flag. A start
+                       leaves with the first offer of its partition
+                       job, and every fetched job starts before it is
+                       accepted.
+``partition_size*``    A stalled beat holds. Every job gets one        engines 0x80 and      induction 1
+                       header, in job order and with its flags, and    0x30
+                       only records of that job follow it. The done
+                       pulse comes with the last beat of every CTU
+                       and names its slot. A fetched CTU is merged
+                       only once every present engine has reported it
+                       done. No beat is pushed into a full output
+                       queue.
+``*_cover``            The token leaves a FIFO that was full. Eight    as the proofs         cover 12,
+                       bursts are outstanding, with a stalled address                        16, 48 and
+                       and a run cut at a page end. Two CTUs are in                          12
+                       search, with a window write and a bad
+                       descriptor after a start. A bad descriptor is
+                       streamed behind a stall.
+=====================  ==============================================  ====================  ===========
+
+These are not proved:
+
+==================  ==============================================================
+Left out            Reason
+==================  ==============================================================
+Progress            A popped descriptor reaching its partition job, and a job
+                    reaching its header, need longer traces than the 18 fetch
+                    commands of a CTU and the 85-step merge allow. The simulation
+                    watchdogs check for hangs.
+Reset in operation  The CTU controller and partition wrappers leave reset after
+                    the first cycle. The FIFO and issue wrappers allow a reset in
+                    any cycle.
+All eight engines   One and two engines are proved.
+Data                Fetch command contents, read-error flags, block maps, merge
+                    results and the PU count against the records are checked by
+                    the unit and top-level testbenches.
+Other fetch units   The planner, unpacker and writer are not proved, only the
+                    address issue.
+==================  ==============================================================
 
 Limits
 ------

@@ -180,9 +180,68 @@ TOP_LONG_RUNS := \
 	$(foreach clip,$(TOP_AVERAGE_CLIPS),"$(clip) --ctus all $(TOP_TARGET_MODES) --target average \
 		--target-limit $(TOP_AVERAGE_LIMIT) --name top_long_average_$(clip)")
 
+# Average on 7680-wide rows of 120 CTUs, outside CI. Every row of every clip is a make target of
+# its own, so make -j runs them side by side. A failed run is recorded and does not stop make,
+# so the other rows and the sums still run.
+TOP_8K_CLIP_LIST := dv/tests/cases/clips_8k.txt
+TOP_8K_CLIP_DIR := $(BUILD)/clips-8k
+TOP_8K_CLIPS := $(TOP_8K_CLIP_DIR)/done
+TOP_8K_AVERAGE_CLIPS := $(shell awk '$$1 !~ /^\#/ && NF { print $$1 }' $(TOP_8K_CLIP_LIST))
+TOP_8K_ROWS := 0 1
+TOP_8K_RESULTS := $(BUILD)/results-long-8k.txt
+TOP_8K_AVERAGE_TESTS := $(addprefix top_long_average_,$(TOP_8K_AVERAGE_CLIPS))
+TOP_8K_LOGS = $(foreach row,$(TOP_8K_ROWS),$(BUILD)/tests-long/top_long_average_$(1)_row$(row).log)
+
+$(TOP_8K_CLIPS): $(TOP_8K_CLIP_LIST) dv/tests/make_clips.sh
+	@mkdir -p $(TOP_8K_CLIP_DIR)
+	@echo "clips from $(TOP_8K_CLIP_LIST)"
+	@if dv/tests/make_clips.sh $(TOP_8K_CLIP_LIST) $(TOP_8K_CLIP_DIR) > $(TOP_8K_CLIP_DIR)/log 2>&1; \
+	then touch $@; else echo "clips did not generate"; cat $(TOP_8K_CLIP_DIR)/log; fi
+
+# $(call top_8k_row,CLIP,ROW)
+define top_8k_row
+.PHONY: test-top_long_average_$(1)_row$(2)
+test-top_long_average_$(1)_row$(2): $(TOP_MODEL) $(TOP_8K_CLIPS)
+	@mkdir -p $(BUILD)/tests-long
+	@echo "run $(1) row $(2)"
+	@$(TOP_MODEL) --test run --name top_long_average_$(1)_row$(2) --seed 1 \
+		--clip-list $(TOP_8K_CLIP_LIST) --clip-dir $(TOP_8K_CLIP_DIR) --clip $(1) --ctus '*:$(2)' \
+		$(TOP_TARGET_MODES) --target average --target-limit $(TOP_AVERAGE_LIMIT) \
+		$(call SIM_RANDOM_START,1) > $(BUILD)/tests-long/top_long_average_$(1)_row$(2).log 2>&1 || true
+endef
+
+# $(call top_8k_sum,NAME,LOGS,AWK_FLAGS) sums row logs into NAME.log and NAME.result
+define top_8k_sum
+log=$(BUILD)/tests-long/$(1).log; \
+if awk -v limit=$(TOP_AVERAGE_LIMIT) -v name=$(1) $(3) -f dv/tests/average.awk $(2) > $$log 2>&1; \
+then result=PASS; else result=FAIL; fi; \
+grep '^target\|^error' $$log || true; \
+echo "$$result $(1)" | tee $(BUILD)/tests-long/$(1).result
+endef
+
+define top_8k_clip
+$(foreach row,$(TOP_8K_ROWS),$(eval $(call top_8k_row,$(1),$(row))))
+.PHONY: test-top_long_average_$(1)
+test-top_long_average_$(1): $(foreach row,$(TOP_8K_ROWS),test-top_long_average_$(1)_row$(row))
+	@$$(call top_8k_sum,top_long_average_$(1),$(call TOP_8K_LOGS,$(1)),-v report=1)
+endef
+$(foreach clip,$(TOP_8K_AVERAGE_CLIPS),$(eval $(call top_8k_clip,$(clip))))
+
+.PHONY: test-top_long_target_average_8k test-long-8k
+test-top_long_target_average_8k: $(addprefix test-,$(TOP_8K_AVERAGE_TESTS))
+	@$(call top_8k_sum,top_long_target_average_8k,$(foreach clip,$(TOP_8K_AVERAGE_CLIPS),\
+		$(call TOP_8K_LOGS,$(clip))))
+
+test-long-8k: test-top_long_target_average_8k
+	@cat $(addprefix $(BUILD)/tests-long/,$(addsuffix .result,$(TOP_8K_AVERAGE_TESTS) \
+		top_long_target_average_8k)) > $(TOP_8K_RESULTS); \
+	passed=$$(grep -c '^PASS ' $(TOP_8K_RESULTS) || true); \
+	failed=$$(grep -c '^FAIL ' $(TOP_8K_RESULTS) || true); \
+	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
+
 # the average runs name themselves, so their logs can be summed after the loop
 .PHONY: test-long
-test-long: $(TOP_MODEL) $(TOP_CLIPS)
+test-long: $(TOP_MODEL) $(TOP_CLIPS) test-top_long_target_average_8k
 	@rm -f $(TOP_LONG_RESULTS); mkdir -p $(BUILD)/tests-long; index=0; \
 	for run in $(TOP_LONG_RUNS); do \
 		index=$$((index + 1)); name=top_long_$$index; \
@@ -199,6 +258,8 @@ test-long: $(TOP_MODEL) $(TOP_CLIPS)
 		> $$log 2>&1; then result=PASS; else result=FAIL; fi; \
 	grep '^target' $$log || true; \
 	echo "$$result top_long_average" | tee -a $(TOP_LONG_RESULTS); \
+	cat $(addprefix $(BUILD)/tests-long/,$(addsuffix .result,$(TOP_8K_AVERAGE_TESTS) \
+		top_long_target_average_8k)) | tee -a $(TOP_LONG_RESULTS); \
 	passed=$$(grep -c '^PASS ' $(TOP_LONG_RESULTS) || true); \
 	failed=$$(grep -c '^FAIL ' $(TOP_LONG_RESULTS) || true); \
 	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]

@@ -1,4 +1,5 @@
-# usage: awk -v limit=CYCLES -v name=TEST -f average.awk LOG...
+# usage: awk -v limit=CYCLES -v name=TEST [-v report=1] -f average.awk LOG...
+# report=1 prints the average without holding it to the limit, for one clip of several
 $1 == "average" && $4 == "cycles" {
   clip[FILENAME] = substr($2, 1, length($2) - 1)
   cycles[FILENAME] = $3
@@ -33,7 +34,7 @@ END {
   }
   measured = total_cycles / total_ctus
   printf "target average: measured %.0f, limit %d\n", measured, limit
-  if (measured > limit) {
+  if (measured > limit && !report) {
     print "error: average above its limit"
     status = 1
   }
