@@ -486,7 +486,7 @@ checks the properties with immediate assertions. A job has one task per size.
 The tasks run at once, each in its own folder under ``build/formal``, and the
 target prints one line per task with its name, mode, depth and result. It
 fails on any result other than a pass, and on a task that does not run or
-does not finish within 15 minutes. The whole target takes about four minutes
+does not finish within 15 minutes. The whole target takes four to five minutes
 on an eight-core machine, most of it in the cover task of the CTU controller.
 
 The properties are proved by k-induction. Each wrapper also asserts

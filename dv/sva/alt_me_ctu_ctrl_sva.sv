@@ -6,6 +6,7 @@ module alt_me_ctu_ctrl_sva
     input logic                        clk,
     input logic                        rst_n,
     input logic                        regs_ctrl_desc_valid,
+    input me_desc_t                    regs_ctrl_desc,
     input logic                        ctrl_regs_desc_ready,
     input logic                        regs_ctrl_stop,
     input logic                        ctrl_regs_idle,
@@ -29,6 +30,8 @@ module alt_me_ctu_ctrl_sva
 
   localparam int unsigned Slots = 2;
   localparam int unsigned CommandsTracked = 64;
+  localparam int unsigned PoppedTracked = 32;
+  localparam int unsigned PoppedWidth = $clog2(PoppedTracked);
   localparam int unsigned PointerWidth = $clog2(CommandsTracked);
   localparam int SlotCount = WinSlots;
 
@@ -69,6 +72,17 @@ module alt_me_ctu_ctrl_sva
   logic           [             31:0] start_count_q;
   logic           [             31:0] part_fetched_count_q;
 
+  // descriptors in pop order, each owed one partition job
+  logic                               popped_bad_q         [  PoppedTracked];
+  logic           [     TagWidth-1:0] popped_tag_q         [  PoppedTracked];
+  logic           [CtuIndexWidth-1:0] popped_x_q           [  PoppedTracked];
+  logic           [CtuIndexWidth-1:0] popped_y_q           [  PoppedTracked];
+  logic           [  PoppedWidth-1:0] popped_head_q;
+  logic           [  PoppedWidth-1:0] popped_tail_q;
+  logic           [    PoppedWidth:0] popped_count_q;
+  logic                               pop;
+
+  assign pop = regs_ctrl_desc_valid && ctrl_regs_desc_ready;
   assign command_accept = ctrl_fetch_cmd_valid && fetch_ctrl_cmd_ready;
   assign part_accept = ctrl_part_job_valid && part_ctrl_job_ready;
   assign part_accept_fetched = part_accept && !ctrl_part_job.bad;
@@ -160,6 +174,27 @@ module alt_me_ctu_ctrl_sva
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      popped_head_q  <= '0;
+      popped_tail_q  <= '0;
+      popped_count_q <= '0;
+    end else begin
+      if (pop) popped_tail_q <= popped_tail_q + 1'b1;
+      if (part_accept) popped_head_q <= popped_head_q + 1'b1;
+      popped_count_q <= popped_count_q + (PoppedWidth + 1)'(pop) - (PoppedWidth + 1)'(part_accept);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop) begin
+      popped_bad_q[popped_tail_q] <= regs_ctrl_desc.bad;
+      popped_tag_q[popped_tail_q] <= regs_ctrl_desc.tag;
+      popped_x_q[popped_tail_q]   <= regs_ctrl_desc.ctu_x;
+      popped_y_q[popped_tail_q]   <= regs_ctrl_desc.ctu_y;
+    end
+  end
+
   default clocking @(posedge clk);
   endclocking
 
@@ -246,6 +281,20 @@ module alt_me_ctu_ctrl_sva
                    ctrl_part_job.ctu_x == start_x_q[ctrl_part_job.slot] &&
                    ctrl_part_job.ctu_y == start_y_q[ctrl_part_job.slot]);
 
+  // partition jobs in pop order, one for every descriptor
+  a_part_in_pop_order :
+  assert property (part_accept |-> popped_count_q != '0 &&
+      ctrl_part_job.tag == popped_tag_q[popped_head_q] &&
+      ctrl_part_job.bad == popped_bad_q[popped_head_q] &&
+      ctrl_part_job.ctu_x == popped_x_q[popped_head_q] &&
+      ctrl_part_job.ctu_y == popped_y_q[popped_head_q]);
+
+  // a start goes out with the first offer of its partition job
+  a_start_with_part :
+  assert property (ctrl_eng_start_valid |-> ctrl_part_job_valid && !ctrl_part_job.bad &&
+      ctrl_part_job.slot == ctrl_eng_job.slot && ctrl_part_job.ctu_x == ctrl_eng_job.ctu_x &&
+      ctrl_part_job.ctu_y == ctrl_eng_job.ctu_y);
+
   // nothing is offered while no descriptor is in flight
   a_idle_quiet :
   assert property (ctrl_regs_idle |->
@@ -269,6 +318,7 @@ bind alt_me_ctu_ctrl alt_me_ctu_ctrl_sva #(
     .clk                       (clk),
     .rst_n                     (rst_n),
     .regs_ctrl_desc_valid      (regs_ctrl_desc_valid),
+    .regs_ctrl_desc            (regs_ctrl_desc),
     .ctrl_regs_desc_ready      (ctrl_regs_desc_ready),
     .regs_ctrl_stop            (regs_ctrl_stop),
     .ctrl_regs_idle            (ctrl_regs_idle),

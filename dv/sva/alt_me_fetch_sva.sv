@@ -1,5 +1,6 @@
 module alt_me_fetch_sva
   import alt_me_pkg::*;
+  import alt_me_fetch_pkg::*;
 (
     input logic                           clk,
     input logic                           rst_n,
@@ -25,7 +26,11 @@ module alt_me_fetch_sva
     input logic                           fetch_win_wr_valid,
     input me_win_wr_t                     fetch_win_wr,
     input logic                           fetch_cur_wr_valid,
-    input me_cur_wr_t                     fetch_cur_wr
+    input me_cur_wr_t                     fetch_cur_wr,
+    // internal state
+    input logic                           plan_issue_run_valid,
+    input fetch_run_t                     plan_issue_run,
+    input logic                           issue_plan_run_ready
 );
 
   localparam int unsigned CountWidth = 16;
@@ -57,6 +62,37 @@ module alt_me_fetch_sva
       pending <= '0;
     end else if (cmd_taken != fetch_ctrl_done_valid) begin
       pending <= cmd_taken ? pending + 1'b1 : pending - 1'b1;
+    end
+  end
+
+  // beats of the current run not yet requested, and where its next burst starts
+  logic ar_waiting;
+  logic ar_new;
+  logic run_taken;
+  logic [8:0] burst_beats;
+  logic [BeatCountWidth-1:0] run_left;
+  logic [BeatAddrWidth-1:0] run_next;
+  logic [BeatCountWidth-1:0] run_left_after;
+
+  assign ar_new = axi_arvalid && !ar_waiting;
+  assign run_taken = plan_issue_run_valid && issue_plan_run_ready;
+  assign burst_beats = 9'(axi_arlen) + 9'd1;
+  assign run_left_after = run_left - (ar_new ? BeatCountWidth'(burst_beats) : '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_waiting <= 1'b0;
+      run_left   <= '0;
+      run_next   <= '0;
+    end else begin
+      ar_waiting <= axi_arvalid && !axi_arready;
+      if (run_taken) begin
+        run_left <= plan_issue_run.beats;
+        run_next <= plan_issue_run.beat_addr;
+      end else begin
+        run_left <= run_left_after;
+        run_next <= run_next + (ar_new ? BeatAddrWidth'(burst_beats) : '0);
+      end
     end
   end
 
@@ -92,6 +128,14 @@ module alt_me_fetch_sva
 
   a_ar_within_page :
   assert property (axi_arvalid |-> burst_end <= 13'(PageBytes));
+
+  // the bursts of a run follow each other and end with it
+  a_burst_in_run :
+  assert property (ar_new |-> 9'(run_left) >= burst_beats &&
+      axi_araddr[AddrWidth-1:BeatOffsetWidth] == run_next);
+
+  a_run_complete :
+  assert property (run_taken |-> run_left_after == '0);
 
   a_arvalid_known :
   assert property (!$isunknown(axi_arvalid));
@@ -179,5 +223,8 @@ bind alt_me_fetch alt_me_fetch_sva u_alt_me_fetch_sva (
     .fetch_win_wr_valid   (fetch_win_wr_valid),
     .fetch_win_wr         (fetch_win_wr),
     .fetch_cur_wr_valid   (fetch_cur_wr_valid),
-    .fetch_cur_wr         (fetch_cur_wr)
+    .fetch_cur_wr         (fetch_cur_wr),
+    .plan_issue_run_valid (plan_issue_run_valid),
+    .plan_issue_run       (plan_issue_run),
+    .issue_plan_run_ready (issue_plan_run_ready)
 );

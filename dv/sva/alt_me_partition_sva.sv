@@ -28,10 +28,14 @@ module alt_me_partition_sva
     input logic          [            5:0]              table_read_index,
     input me_part_job_t                                 job,
     input logic                                         record_issue,
-    input logic          [           63:0]              record_pending
+    input logic          [           63:0]              record_pending,
+    input logic                                         out_push,
+    input logic                                         out_room
 );
 
   localparam int unsigned PendingWidth = 8;
+  localparam int unsigned JobsTracked = 16;
+  localparam int unsigned JobWidth = $clog2(JobsTracked);
 
   function automatic logic map_bit(input me_block_map_t map, input pu_size_e size,
                                    input logic [5:0] index);
@@ -87,6 +91,55 @@ module alt_me_partition_sva
       jobs_without_header <= '0;
     end else if (job_accept != header_take) begin
       jobs_without_header <= job_accept ? jobs_without_header + 1'b1 : jobs_without_header - 1'b1;
+    end
+  end
+
+  // accepted jobs in order, each owed one header
+  logic [TagWidth-1:0] job_tag_q[JobsTracked];
+  logic job_bad_q[JobsTracked];
+  logic job_error_q[JobsTracked];
+  logic job_slot_q[JobsTracked];
+  logic [JobWidth-1:0] job_head_q;
+  logic [JobWidth-1:0] job_tail_q;
+  logic ctu_slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_head_q <= '0;
+      job_tail_q <= '0;
+    end else begin
+      if (job_accept) job_tail_q <= job_tail_q + 1'b1;
+      if (header_take) job_head_q <= job_head_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_accept) begin
+      job_tag_q[job_tail_q]   <= ctrl_part_job.tag;
+      job_bad_q[job_tail_q]   <= ctrl_part_job.bad;
+      job_error_q[job_tail_q] <= ctrl_part_job.read_error;
+      job_slot_q[job_tail_q]  <= ctrl_part_job.slot;
+    end
+    if (header_take) ctu_slot <= job_slot_q[job_head_q];
+  end
+
+  // engines that reported a ctu done since its slot last streamed out
+  logic [1:0][Engines-1:0] engine_done_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      engine_done_seen <= '0;
+    end else begin
+      for (int slot = 0; slot < 2; slot++) begin
+        if (part_ctrl_done_valid && !part_ctrl_done_bad && part_ctrl_done_slot == 1'(slot)) begin
+          engine_done_seen[slot] <= '0;
+        end
+        for (int engine = 0; engine < Engines; engine++) begin
+          if (eng_part_done_valid[engine] && eng_part_done_slot[engine] == 1'(slot)) begin
+            engine_done_seen[slot][engine] <= 1'b1;
+          end
+        end
+      end
     end
   end
 
@@ -154,6 +207,14 @@ module alt_me_partition_sva
   a_bad_header_alone :
   assert property (header_take && res_data[32] |-> res_data[47:40] == '0);
 
+  a_header_in_job_order :
+  assert property (header_take |-> res_data[15:0] == job_tag_q[job_head_q] &&
+      res_data[32] == job_bad_q[job_head_q] && res_data[33] == job_error_q[job_head_q]);
+
+  a_merge_after_engines :
+  assert property (header_take && !res_data[32] |->
+                   (engine_done_seen[job_slot_q[job_head_q]] & EnginesPresent) == EnginesPresent);
+
   a_record_follows_header :
   assert property (take && in_ctu |-> !res_data[127] && res_data[126:76] == '0);
 
@@ -163,6 +224,14 @@ module alt_me_partition_sva
   // completion pulses
   a_done_on_last_beat :
   assert property (part_ctrl_done_valid == (take && res_last));
+
+  a_done_slot :
+  assert property (part_ctrl_done_valid && !part_ctrl_done_bad |->
+                   part_ctrl_done_slot == (in_ctu ? ctu_slot : job_slot_q[job_head_q]));
+
+  // a beat is never pushed into a full output queue
+  a_no_beat_lost :
+  assert property (out_push |-> out_room);
 
   a_regs_done_with_ctrl :
   assert property (part_regs_done_valid == part_ctrl_done_valid);
@@ -268,5 +337,7 @@ bind alt_me_partition alt_me_partition_sva #(
     .table_read_index     (table_read_index),
     .job                  (job),
     .record_issue         (record_issue),
-    .record_pending       (record_pending)
+    .record_pending       (record_pending),
+    .out_push             (out_push),
+    .out_room             (out_ready_unused)
 );
