@@ -72,6 +72,7 @@ TEST_TARGETS :=
 include $(sort $(shell find dv -name tests.mk))
 include dv/mutants/mutants.mk
 include dv/formal/formal.mk
+include dv/coverage/coverage.mk
 
 # $(call run_test,NAME,COMMAND) runs one test from the top folder with TEST_DIR as its own
 # folder and appends PASS, FAIL or XFAIL to the results. A test in the known issues list that
@@ -116,10 +117,6 @@ synth:
 
 pnr: synth
 	$(PNR_RECIPE)
-
-# not yet available
-coverage:
-	@echo "make $@: not yet available" >&2; exit 1
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,231 @@
+#!/usr/bin/env python3
+
+import argparse
+import fnmatch
+import re
+import sys
+from collections import defaultdict
+
+
+def read_points(path):
+    points = []
+    pattern = re.compile(r"^C '(.*)' (\d+)$")
+    with open(path, encoding="utf-8", errors="replace") as data:
+        for line in data:
+            match = pattern.match(line.rstrip("\n"))
+            if not match:
+                continue
+            fields = {}
+            for item in match.group(1).split("\x01"):
+                if "\x02" in item:
+                    key, value = item.split("\x02", 1)
+                    fields[key] = value
+            points.append((fields, int(match.group(2))))
+    return points
+
+
+def read_exclusions(path):
+    rules = []
+    with open(path, encoding="utf-8") as text:
+        for number, line in enumerate(text, 1):
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            parts = line.split(None, 1)
+            where = parts[0]
+            reason = parts[1].strip() if len(parts) > 1 else ""
+            if not reason:
+                sys.exit(f"coverage: {path}:{number} has no reason")
+            file_name, _, place = where.partition(":")
+            if place.startswith("/") and place.endswith("/") and len(place) > 1:
+                rules.append({"file": file_name, "regex": re.compile(place[1:-1]),
+                              "where": where, "used": 0, "hit": 0})
+                continue
+            span = re.fullmatch(r"(\d+)(?:-(\d+))?", place)
+            if not span:
+                sys.exit(f"coverage: {path}:{number} needs FILE:LINE, FILE:FIRST-LAST or "
+                         "FILE:/REGEX/")
+            first = int(span.group(1))
+            last = int(span.group(2) or first)
+            rules.append({"file": file_name, "first": first, "last": last, "where": where,
+                          "used": 0, "hit": 0})
+    return rules
+
+
+def source_line(cache, file_name, line):
+    if file_name not in cache:
+        try:
+            with open(file_name, encoding="utf-8", errors="replace") as source:
+                cache[file_name] = source.read().split("\n")
+        except OSError:
+            cache[file_name] = []
+    lines = cache[file_name]
+    return lines[line - 1] if 0 < line <= len(lines) else ""
+
+
+def ranges(numbers):
+    numbers = sorted(set(numbers))
+    spans = []
+    for number in numbers:
+        if spans and number == spans[-1][1] + 1:
+            spans[-1][1] = number
+        else:
+            spans.append([number, number])
+    return ", ".join(str(a) if a == b else f"{a}-{b}" for a, b in spans)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("data")
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--cover-file", required=True)
+    parser.add_argument("--goal", type=float, default=90.0)
+    parser.add_argument("--uncovered", help="write every uncovered point to this file")
+    options = parser.parse_args()
+
+    rules = read_exclusions(options.exclusions)
+    cache = {}
+
+    # rtl points, merged over parameter copies and runs
+    branches = {}
+    lines = {}
+    for fields, count in read_points(options.data):
+        file_name = fields.get("f", "")
+        kind = fields.get("t", "")
+        if not file_name.startswith("rtl/") or kind not in ("line", "branch"):
+            continue
+        line = int(fields.get("l", 0))
+        if kind == "branch":
+            key = (file_name, line, int(fields.get("n", 0)), fields.get("o", ""))
+            branches[key] = branches.get(key, 0) + count
+        if fields.get("o", "").startswith("cond_"):
+            continue
+        for span in filter(None, fields.get("S", "").split(",")):
+            first, _, last = span.partition("-")
+            for number in range(int(first), int(last or first) + 1):
+                lines[(file_name, number)] = lines.get((file_name, number), 0) + count
+
+    def excluded_by(file_name, line):
+        text = source_line(cache, file_name, line)
+        for rule in rules:
+            if fnmatch.fnmatch(file_name, rule["file"]) and (
+                    rule["regex"].search(text) if "regex" in rule
+                    else rule["first"] <= line <= rule["last"]):
+                return rule
+        return None
+
+    totals = defaultdict(lambda: [0, 0, 0, 0])
+    uncovered_lines = defaultdict(list)
+    uncovered_branches = defaultdict(list)
+    excluded = 0
+    for (file_name, line), count in lines.items():
+        rule = excluded_by(file_name, line)
+        if rule:
+            rule["used"] += 1
+            rule["hit"] += bool(count)
+            excluded += 1
+            continue
+        totals[file_name][0] += 1
+        if count:
+            totals[file_name][1] += 1
+        else:
+            uncovered_lines[file_name].append(line)
+    for (file_name, line, _, comment), count in branches.items():
+        rule = excluded_by(file_name, line)
+        if rule:
+            rule["used"] += 1
+            rule["hit"] += bool(count)
+            excluded += 1
+            continue
+        totals[file_name][2] += 1
+        if count:
+            totals[file_name][3] += 1
+        else:
+            uncovered_branches[file_name].append((line, comment))
+
+    def percent(hit, total):
+        return 100.0 * hit / total if total else 100.0
+
+    print(f"{'file':40} {'lines':>19} {'branches':>19}")
+    line_total = line_hit = branch_total = branch_hit = 0
+    for file_name in sorted(totals):
+        lines, lines_hit, branches, branches_hit = totals[file_name]
+        line_total += lines
+        line_hit += lines_hit
+        branch_total += branches
+        branch_hit += branches_hit
+        print(f"{file_name:40} {lines_hit:5}/{lines:<5} {percent(lines_hit, lines):5.1f}%"
+              f" {branches_hit:5}/{branches:<5} {percent(branches_hit, branches):5.1f}%")
+    line_percent = percent(line_hit, line_total)
+    branch_percent = percent(branch_hit, branch_total)
+    print(f"{'total':40} {line_hit:5}/{line_total:<5} {line_percent:5.1f}%"
+          f" {branch_hit:5}/{branch_total:<5} {branch_percent:5.1f}%")
+    print(f"{excluded} points excluded by {len(rules)} exclusions")
+    for rule in rules:
+        if not rule["used"]:
+            print(f"exclusion {rule['where']} matches no point")
+        elif rule["hit"] and "regex" not in rule:
+            print(f"exclusion {rule['where']} matches {rule['hit']} points that were hit")
+
+    # uncovered lines and branches by file
+    if uncovered_lines or uncovered_branches:
+        print("\nuncovered lines, and lines with an uncovered branch")
+        for file_name in sorted(set(uncovered_lines) | set(uncovered_branches)):
+            print(f"  {file_name}")
+            if uncovered_lines[file_name]:
+                print(f"    lines: {ranges(uncovered_lines[file_name])}")
+            if uncovered_branches[file_name]:
+                print(f"    branches: {ranges(line for line, _ in uncovered_branches[file_name])}")
+    if options.uncovered:
+        with open(options.uncovered, "w", encoding="utf-8") as listing:
+            for file_name in sorted(set(uncovered_lines) | set(uncovered_branches)):
+                items = [(line, "line") for line in uncovered_lines[file_name]]
+                items += [(line, "branch " + comment)
+                          for line, comment in uncovered_branches[file_name]]
+                for line, what in sorted(items):
+                    text = source_line(cache, file_name, line).strip()
+                    listing.write(f"{file_name}:{line} {what}: {text}\n")
+
+    # cover points, by hierarchy
+    covers = {}
+    for fields, count in read_points(options.data):
+        if fields.get("t", "") != "user":
+            continue
+        name = fields.get("h", "").replace("__BRA__", "[").replace("__KET__", "]")
+        name = re.sub(r"^TOP\.", "", name.replace("__DOT__", "."))
+        key = (fields.get("f", ""), name)
+        covers[key] = covers.get(key, 0) + count
+    plan = sorted((name, count) for (file_name, name), count in covers.items()
+                  if file_name == options.cover_file)
+    others = sorted((name, count) for (file_name, name), count in covers.items()
+                    if file_name != options.cover_file)
+    missed = [name for name, count in plan if not count]
+    print(f"\ncover points of {options.cover_file}")
+    for name, count in plan:
+        print(f"  {'hit ' if count else 'MISS'} {count:9} {name}")
+    print(f"{len(plan) - len(missed)} of {len(plan)} cover points hit")
+    if others:
+        print(f"{sum(1 for _, count in others if count)} of {len(others)} cover points of the "
+              "other checkers hit, these missed:")
+        for name, count in others:
+            if not count:
+                print(f"  {name}")
+
+    status = 0
+    if not plan:
+        print("coverage: no cover point found")
+        status = 1
+    if line_total == 0 or line_percent < options.goal:
+        print(f"coverage: line coverage {line_percent:.1f}% is below {options.goal:.0f}%")
+        status = 1
+    if branch_total == 0 or branch_percent < options.goal:
+        print(f"coverage: branch coverage {branch_percent:.1f}% is below {options.goal:.0f}%")
+        status = 1
+    if missed:
+        print(f"coverage: {len(missed)} cover points missed")
+        status = 1
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
