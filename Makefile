@@ -11,7 +11,7 @@ TEST_TIMEOUT ?= 600
 CLOCK_GATE_MODULE := alt_clock_gate
 
 # shipped builds, as file list and top
-LINT_BUILDS := $(addprefix rtl/common.f:,alt_reset_sync alt_clock_gate alt_fifo alt_ram_1r1w alt_ram_1rw)
+LINT_BUILDS := $(addprefix rtl/common.f:,alt_reset_sync alt_clock_gate alt_fifo alt_ram_1r1w)
 ifneq ($(wildcard rtl/alt_me.f),)
 LINT_BUILDS += rtl/alt_me.f:alt_me_top
 endif

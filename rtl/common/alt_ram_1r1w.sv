@@ -20,63 +20,25 @@ module alt_ram_1r1w #(
   localparam int REGFILE_128X64 = 2;
   localparam int MACRO_KINDS = REGFILE_128X64 + 1;
 
-  // flop bit and macro areas in 0.001 um2, from the slow corner liberty files
-  localparam longint FLOP_BIT_AREA = 292;
+  localparam alt_ram_pkg::ram_macro_table_t MACROS = '{
+      REGFILE_32X46: '{depth: 32, width: 46, area: 82_413},
+      REGFILE_64X64: '{depth: 64, width: 64, area: 229_324},
+      REGFILE_128X64: '{depth: 128, width: 64, area: 275_188},
+      default: '0
+  };
 
-  function automatic int macro_depth(int kind);
-    case (kind)
-      REGFILE_32X46: return 32;
-      REGFILE_64X64: return 64;
-      default: return 128;
-    endcase
-  endfunction
+  localparam int MACRO_KIND = alt_ram_pkg::macro_choice(MACROS, MACRO_KINDS, DEPTH, WIDTH);
 
-  function automatic int macro_width(int kind);
-    case (kind)
-      REGFILE_32X46: return 46;
-      default: return 64;
-    endcase
-  endfunction
-
-  function automatic longint macro_area(int kind);
-    case (kind)
-      REGFILE_32X46: return 82_413;
-      REGFILE_64X64: return 229_324;
-      default: return 275_188;
-    endcase
-  endfunction
-
-  function automatic longint tiling_area(int kind);
-    int rows = (DEPTH + macro_depth(kind) - 1) / macro_depth(kind);
-    int columns = (WIDTH + macro_width(kind) - 1) / macro_width(kind);
-    return longint'(rows * columns) * macro_area(kind);
-  endfunction
-
-  function automatic int smallest_tiling();
-    int best = 0;
-    for (int kind = 1; kind < MACRO_KINDS; kind++) begin
-      if (tiling_area(kind) < tiling_area(best)) best = kind;
-    end
-    return best;
-  endfunction
-
-  localparam int MACRO_KIND = smallest_tiling();
-
-  localparam longint FLOP_AREA = longint'(WIDTH) * DEPTH * FLOP_BIT_AREA;
-  localparam longint MACRO_AREA = tiling_area(MACRO_KIND);
-
-  // arrays of up to 4,096 bits stay in flops, and so does a larger one whose best tiling takes
-  // more area than flops (a very narrow and deep one), because it has no useful macro tiling
 `ifdef ALT_SYNTH_MACROS
   localparam bit SYNTH_MACROS = 1'b1;
 `else
   localparam bit SYNTH_MACROS = 1'b0;
 `endif
-  localparam bit USE_MACROS = SYNTH_MACROS && WIDTH * DEPTH > 4096 && MACRO_AREA < FLOP_AREA;
+  localparam bit USE_MACROS = SYNTH_MACROS && MACRO_KIND != alt_ram_pkg::NO_MACRO;
 
   if (USE_MACROS) begin : g_macro
-    localparam int TILE_DEPTH = macro_depth(MACRO_KIND);
-    localparam int TILE_WIDTH = macro_width(MACRO_KIND);
+    localparam int TILE_DEPTH = MACROS[MACRO_KIND].depth;
+    localparam int TILE_WIDTH = MACROS[MACRO_KIND].width;
     localparam int TILE_ADDR_WIDTH = $clog2(TILE_DEPTH);
     localparam int ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
     localparam int COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;

@@ -1,6 +1,7 @@
 rtl/alt_me_pkg.sv
 rtl/alt_me_fetch_pkg.sv
 rtl/common/alt_fifo.sv
+rtl/common/alt_ram_pkg.sv
 rtl/common/alt_ram_1r1w.sv
 rtl/alt_me_fetch_plan.sv
 rtl/alt_me_fetch_issue.sv

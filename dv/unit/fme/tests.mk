@@ -1,5 +1,6 @@
 # fractional refinement, the interpolator and the cost unit together, one model a pu size
-fme_SOURCES := rtl/alt_me_pkg.sv rtl/alt_me_fme_pkg.sv rtl/common/alt_ram_1r1w.sv \
+fme_SOURCES := rtl/alt_me_pkg.sv rtl/alt_me_fme_pkg.sv rtl/common/alt_ram_pkg.sv \
+	rtl/common/alt_ram_1r1w.sv \
 	rtl/alt_me_interp_horz.sv rtl/alt_me_interp_column.sv rtl/alt_me_interp_vert.sv \
 	rtl/alt_me_interp.sv rtl/alt_me_fme_tree.sv rtl/alt_me_fme_lane.sv rtl/alt_me_fme_rate.sv \
 	rtl/alt_me_fme_select.sv rtl/alt_me_fme_cost.sv dv/sva/alt_me_fme_sva.sv \

@@ -1,5 +1,6 @@
 rtl/alt_me_pkg.sv
 rtl/common/alt_fifo.sv
+rtl/common/alt_ram_pkg.sv
 rtl/common/alt_ram_1r1w.sv
 rtl/alt_me_part_tables.sv
 rtl/alt_me_partition.sv
