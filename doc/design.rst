@@ -351,6 +351,14 @@ refinement block of a PU is copied from the banks between passes in
 ``N = 8``, two for 16 and 32, one for 64) so that a pass of one PU is issued
 while another waits for its decision. Interleaving never changes a result.
 
+Every RAM of the block is an ``alt_ram_1r1w`` wrapper with one read and one
+write port, and many of their depths are not powers of two (a window bank, the
+100-word edge buffers, the interpolation buffers). Each address is a row or beat
+number below its own count (a window row below 200, a block row below
+``N + 8``) combined with a slot index below the slots of one row, so it stays
+below the depth, and the wrapper's bound checker asserts this on every enabled
+read and write in simulation.
+
 The refinement of one PU must finish within these cycle counts, from the
 integer winner to the final result:
 

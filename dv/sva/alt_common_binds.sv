@@ -12,3 +12,13 @@ bind alt_fifo alt_fifo_sva #(
     .out_data (out_data),
     .count    (count)
 );
+
+bind alt_ram_1r1w alt_ram_1r1w_sva #(
+    .DEPTH(DEPTH)
+) u_alt_ram_1r1w_sva (
+    .clk    (clk),
+    .wr_en  (wr_en),
+    .wr_addr(wr_addr),
+    .rd_en  (rd_en),
+    .rd_addr(rd_addr)
+);

@@ -4,6 +4,7 @@ fme_SOURCES := rtl/alt_me_pkg.sv rtl/alt_me_fme_pkg.sv rtl/common/alt_ram_pkg.sv
 	rtl/alt_me_interp_horz.sv rtl/alt_me_interp_column.sv rtl/alt_me_interp_vert.sv \
 	rtl/alt_me_interp.sv rtl/alt_me_fme_tree.sv rtl/alt_me_fme_lane.sv rtl/alt_me_fme_rate.sv \
 	rtl/alt_me_fme_select.sv rtl/alt_me_fme_cost.sv dv/sva/alt_me_fme_sva.sv \
+	dv/sva/alt_common_binds.sv dv/sva/alt_ram_1r1w_sva.sv dv/sva/alt_reset_armed.sv \
 	dv/unit/fme/tb_fme.sv
 fme_REFERENCE_MODEL := $(wildcard dv/model/alt_me_model.cpp)
 fme_HARNESS := dv/unit/fme/fme_harness.cpp dv/unit/fme/fme_reference.cpp $(fme_REFERENCE_MODEL)
