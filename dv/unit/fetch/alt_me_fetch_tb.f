@@ -13,4 +13,5 @@ dv/sva/alt_common_binds.sv
 dv/sva/alt_ram_1r1w_sva.sv
 dv/sva/alt_reset_armed.sv
 dv/sva/alt_me_fetch_sva.sv
+dv/sva/alt_me_fetch_error_sva.sv
 dv/unit/fetch/alt_me_fetch_tb.sv
