@@ -478,99 +478,159 @@ Cover point                     Event
 Formal proofs
 -------------
 
-``make formal`` proves, with SymbiYosys, the properties of four units that
+``make formal`` proves, with SymbiYosys, the properties of six units that
 random simulation reaches least often. Each unit has a wrapper in
-``dv/formal``: a small top that instantiates the unit at a reduced size,
-drives its inputs under assumptions that describe what its neighbours do, and
-checks the properties with immediate assertions. A job has one task per size.
-The tasks run at once, each in its own folder under ``build/formal``, and the
-target prints one line per task with its name, mode, depth and result. It
-fails on any result other than a pass, and on a task that does not run or
-does not finish within 15 minutes. The whole target takes four to five minutes
-on an eight-core machine, most of it in the cover task of the CTU controller.
+``dv/formal``: a small top that instantiates the unit, or the part of it that
+holds the property, at a reduced size, drives its inputs under assumptions that
+describe what its neighbours do, and checks the properties with immediate
+assertions. A job has one task per size. The tasks run at once, each in its own
+folder under ``build/formal``, and the target prints one line per task with its
+name, mode, depth and result. It fails on any result other than a pass, and on
+a task that does not run or does not finish within 15 minutes. The whole target
+took six minutes on an eight-core machine shared with other jobs, most of it in
+the cover task of the CTU controller. The fetcher and register proofs took 26
+and 1 seconds.
 
-The properties are proved by k-induction. Each wrapper also asserts
-invariants on the internal state of its unit (queue pointers against
-occupancy, the descriptors in flight against the pop order, the slot states
-against the progress of the engines, the commands in flight against the
-window of each slot), which make the properties inductive at depth 1. The
-invariants are proved with the properties, so a pass holds in every state the
-wrapper can reach and not only up to a depth. A failed property is reported
-with its step and a trace in the task folder. An induction step that fails
-without a counterexample ends as unknown, which fails the target as well.
+The properties are proved by k-induction of depth 1 (mode ``prove``, depth 1),
+which holds in every state the wrapper can reach and not only up to a depth.
+Each wrapper also asserts invariants on the internal state of its unit (queue
+pointers against occupancy, the descriptors in flight against the pop order,
+the slot states against the progress of the engines, the commands in flight
+against the window of each slot, the read position of the unpacker against the
+beats it has taken), which make the properties inductive at depth 1. The
+invariants are proved with the properties. A failed property is reported with
+its step and a trace in the task folder. An induction step that fails without
+a counterexample ends as unknown, which fails the target as well. The register
+and fetcher jobs map the ROMs that Yosys infers from constant case statements
+to logic before the proof (``memory_map -rom-only``), because an unmapped ROM
+has free contents in the induction step.
 
-Each job also has a cover task that must reach the cases of its properties in
-one trace, so that the assumptions cannot leave a proof vacuous. The cover of
-the CTU controller runs on one row of valid descriptors against a fetcher that
-completes every command in the next cycle, which brings the trace down to 38
-cycles. The merge of a fetched CTU takes about 90 cycles, beyond the reach of
-a cover in the time available, so the partition cover streams a bad
-descriptor only.
+Each job also has a cover task (mode ``cover``), a bounded search that must
+reach the cases of its properties in one trace within the stated depth, so that
+the assumptions cannot leave a proof vacuous. The cover of the CTU controller
+runs on one row of valid descriptors against a fetcher that completes every
+command in the next cycle, which brings the trace down to 38 cycles. The merge
+of a fetched CTU takes about 90 cycles, beyond the reach of a cover in the time
+available, so the partition cover streams a bad descriptor only.
 
-Every property is also written as a concurrent assertion in the checker of
-its unit in ``dv/sva``, so each simulation that binds the checkers checks it
-as well. The FIFO checker compares every entry that leaves with a copy kept in
-push order, which is the token argument applied to every push.
+The fetcher proof takes the command queue, the read data queue, the unpacker
+and the store writer of ``alt_me_fetch``, with the read channel glue of the
+fetcher copied into the wrapper. The wrapper hands over unpack commands as the
+planner builds them from one stripe (window or current block, padded or not, 8
+or 10 bits, any start chunk, one to four fetched rows), and an abstract memory
+returns the beats of the queued commands in order, with random stalls that
+hold the beat, and may answer SLVERR or DECERR on any beat. One command chosen
+by the solver is followed from its push to its done pulse. The register proof
+drives the APB port freely and follows one accepted push chosen by the solver
+through the descriptor queue.
 
-=====================  ==============================================  ====================  ===========
-Tasks                  Properties                                      Size                  Depth
-=====================  ==============================================  ====================  ===========
-``fifo_entries*``      A push chosen by the solver leaves with its     width 4, depth 1, 3,  induction 1
-                       data after exactly the entries held when it     4 and 16
-                       went in, so nothing is lost, duplicated or
-                       reordered. The count equals the occupancy, and
-                       ``in_ready`` and ``out_valid`` follow it.
-``fetch_issue_prove``  At most eight bursts are outstanding. ARVALID   full, runs of 1 to    induction 1
-                       holds with a stable address and length until    255 beats at any
-                       ARREADY. ARLEN is at most 15, the address is a  address
-                       multiple of 32 and no burst crosses 4 KB. The
-                       bursts of a run follow each other and cover it
-                       exactly.
-``ctu_ctrl_engines*``  A start never finds its slot in search, so at   engines 0x01 and      induction 1
-                       most two CTUs are in search. No window command  0x41, pictures up to
-                       is offered for a slot in the window of a        504x248, 16 fetch
-                       started CTU that a present engine has not       commands in flight,
-                       released, and no CTU starts while a window      4 partition jobs
-                       command for one of its slots is offered or in
-                       flight. Partition jobs leave in pop order, one
-                       per descriptor, with its bad flag. A start
-                       leaves with the first offer of its partition
-                       job, and every fetched job starts before it is
-                       accepted.
-``partition_size*``    A stalled beat holds. Every job gets one        engines 0x80 and      induction 1
-                       header, in job order and with its flags, and    0x30
-                       only records of that job follow it. The done
-                       pulse comes with the last beat of every CTU
-                       and names its slot. A fetched CTU is merged
-                       only once every present engine has reported it
-                       done. No beat is pushed into a full output
-                       queue.
-``*_cover``            The token leaves a FIFO that was full. Eight    as the proofs         cover 12,
-                       bursts are outstanding, with a stalled address                        16, 48 and
-                       and a run cut at a page end. Two CTUs are in                          12
-                       search, with a window write and a bad
-                       descriptor after a start. A bad descriptor is
-                       streamed behind a stall.
-=====================  ==============================================  ====================  ===========
+Every property is also written as a concurrent assertion in the checker of its
+unit in ``dv/sva``, so each simulation that binds the checkers checks it as
+well. Where the wrapper follows one token, the checker keeps a copy of every
+entry in push order and compares each one that leaves, which is the token
+argument applied to every entry. The invariants on internal state are aids to
+the induction and are not repeated in simulation.
+
+=====================  =========================================  ================  ===========  ===============================
+Tasks                  Properties                                 Size              Mode, depth  Concurrent assertions
+=====================  =========================================  ================  ===========  ===============================
+``fifo_entries*``      A push chosen by the solver leaves with    width 4, depth    prove, 1     ``alt_fifo_sva``:
+                       its data after exactly the entries held    1, 3, 4 and 16                 ``a_out_in_order``,
+                       when it went in, so nothing is lost,                                      ``a_count_is_occupancy``,
+                       duplicated or reordered. The count equals                                 ``a_no_push_when_full``,
+                       the occupancy, and ``in_ready`` and                                       ``a_ready_when_not_full``,
+                       ``out_valid`` follow it.                                                  ``a_no_pop_when_empty``,
+                                                                                                 ``a_valid_when_not_empty``
+``fetch_issue_prove``  At most eight bursts are outstanding.      full, runs of 1   prove, 1     ``alt_me_fetch_sva``:
+                       ARVALID holds with a stable address and    to 255 beats at                ``a_outstanding``,
+                       length until ARREADY. ARLEN is at most     any address                    ``a_ar_held``,
+                       15, the address is a multiple of 32 and                                   ``a_ar_aligned``,
+                       no burst crosses 4 KB. The bursts of a                                    ``a_ar_within_page``,
+                       run follow each other and cover it                                        ``a_burst_in_run``,
+                       exactly.                                                                  ``a_run_complete``
+``ctu_ctrl_engines*``  A start never finds its slot in search,    engines 0x01 and  prove, 1     ``alt_me_ctu_ctrl_sva``:
+                       so at most two CTUs are in search. No      0x41, pictures                 ``a_start_slot_free``,
+                       window command is offered for a slot in    up to 504x248,                 ``a_window_write_free``,
+                       the window of a started CTU that a         16 fetch                       ``a_start_window_settled``,
+                       present engine has not released, and no    commands in                    ``a_part_in_pop_order``,
+                       CTU starts while a window command for one  flight, 4                      ``a_start_with_part``,
+                       of its slots is offered or in flight.      partition jobs                 ``a_part_after_start``
+                       Partition jobs leave in pop order, one
+                       per descriptor, with its bad flag. A
+                       start leaves with the first offer of its
+                       partition job, and every fetched job
+                       starts before it is accepted.
+``partition_size*``    A stalled beat holds. Every job gets one   engines 0x80 and  prove, 1     ``alt_me_partition_sva``:
+                       header, in job order and with its flags,   0x30                           ``a_res_held_until_taken``,
+                       and only records of that job follow it.                                   ``a_first_beat_is_header``,
+                       The done pulse comes with the last beat                                   ``a_header_in_job_order``,
+                       of every CTU and names its slot. A                                        ``a_header_has_job``,
+                       fetched CTU is merged only once every                                     ``a_bad_header_alone``,
+                       present engine has reported it done. No                                   ``a_header_last_when_empty``,
+                       beat is pushed into a full output queue.                                  ``a_record_follows_header``,
+                                                                                                 ``a_done_on_last_beat``,
+                                                                                                 ``a_regs_done_with_ctrl``,
+                                                                                                 ``a_done_slot``,
+                                                                                                 ``a_done_bad_flag``,
+                                                                                                 ``a_done_error_flag``,
+                                                                                                 ``a_merge_after_engines``,
+                                                                                                 ``a_no_beat_lost``
+``fetch_error_prove``  Every done pulse ends a command that the   full widths,      prove, 1     ``alt_me_fetch_error_sva``:
+                       unpacker took. The unpacker takes a        stripes of 1 to                ``a_done_has_command``,
+                       command only once every beat of the        4 fetched rows,                ``a_load_after_beats``,
+                       commands before it is taken, and while it  up to 4 beats a                ``a_beat_of_command``,
+                       holds the command it takes only that       command                        ``a_done_after_beats``,
+                       command's own beats, in order. The done                                   ``a_done_error``
+                       pulse of the command comes after all its
+                       beats, and its error flag is set exactly
+                       when one of them was answered with SLVERR
+                       or DECERR.
+``regs_prove``         An accepted push chosen by the solver      full, queue of 8  prove, 1     ``alt_me_regs_sva``:
+                       leaves with its descriptor after exactly                                  ``a_desc_in_order``,
+                       the descriptors held when it went in. The                                 ``a_count_is_occupancy``,
+                       queue count equals the occupancy and                                      ``a_valid_when_held``,
+                       ``regs_ctrl_desc_valid`` follows it. A                                    ``a_full_push_refused``,
+                       push to a full queue completes with                                       ``a_push_taken_with_room``,
+                       PSLVERR and leaves the queue unchanged, a                                 ``a_overflow_set``,
+                       push with room is accepted, the refused                                   ``a_overflow_sticky``
+                       push sets OVERFLOW, and OVERFLOW stays
+                       set until a write of one clears it.
+``fifo_cover``         The token leaves a FIFO that was full.     depth 4           cover, 12    none, reachability
+``fetch_issue_cover``  Eight bursts are outstanding, with a       as the proof      cover, 16    none, reachability
+                       stalled address and a run cut at a page
+                       end.
+``ctu_ctrl_cover``     Two CTUs are in search, with a window      engines 0x41      cover, 48    none, reachability
+                       write and a bad descriptor after a
+                       start.
+``partition_cover``    A bad descriptor is streamed behind a      engines 0x80      cover, 12    none, reachability
+                       stall.
+``fetch_error_cover``  A command with a read error on one of      as the proof      cover, 16    none, reachability
+                       two or more beats is followed by a
+                       command done without error.
+``regs_cover``         The token leaves a descriptor queue that   as the proof      cover, 16    none, reachability
+                       refused a push meanwhile.
+=====================  =========================================  ================  ===========  ===============================
 
 These are not proved:
 
 ==================  ==============================================================
 Left out            Reason
 ==================  ==============================================================
-Progress            A popped descriptor reaching its partition job, and a job
-                    reaching its header, need longer traces than the 18 fetch
-                    commands of a CTU and the 85-step merge allow. The simulation
-                    watchdogs check for hangs.
-Reset in operation  The CTU controller and partition wrappers leave reset after
-                    the first cycle. The FIFO and issue wrappers allow a reset in
-                    any cycle.
+Progress            A popped descriptor reaching its partition job, a job
+                    reaching its header, and a fetch command reaching its done
+                    pulse need longer traces than the 18 fetch commands of a CTU,
+                    the 85-step merge and the 100 row pairs of a window stripe
+                    allow. The simulation watchdogs check for hangs.
+Reset in operation  The CTU controller, partition and fetcher wrappers leave
+                    reset after the first cycle. The FIFO, issue and register
+                    wrappers allow a reset in any cycle.
 All eight engines   One and two engines are proved.
-Data                Fetch command contents, read-error flags, block maps, merge
+Data                Fetch command contents, sample data, block maps, merge
                     results and the PU count against the records are checked by
                     the unit and top-level testbenches.
-Other fetch units   The planner, unpacker and writer are not proved, only the
-                    address issue.
+Fetch planner       The planner that turns a fetch command into unpack commands
+                    and runs is not proved. The fetcher proof assumes the command
+                    shapes it builds.
 ==================  ==============================================================
 
 Limits
