@@ -131,10 +131,15 @@ beyond64   320x176   smooth noise, pan of (-70, 67), outside the search range
 flat10     192x128   one grey level, 10 bits
 flat8      192x128   one grey level, 8 bits
 tex10      1024x320  noise blurred with a sigma of 4 samples, pan of (9, -5)
+octave10   320x176   noise blurred with sigmas of 1, 2, 4, 8 and 16 samples,
+                     each scaled to the same amplitude and averaged, pan of
+                     (3, -2)
 =========  ========  ==========================================================
 
-The texture clip has no ramps, so it serves the targets and the partial-CTU
-tests, which crop it to widths the other clips do not reach.
+The texture clips have no ramps and no flat block. ``tex10`` serves the
+targets and the partial-CTU tests, which crop it to widths the other clips do
+not reach. ``octave10`` has detail at every scale from 2 to 32 samples, as a
+camera picture has, and serves the planted-motion target.
 
 The heights 176 and 112 leave 48 rows in the last CTU row, and widths such as
 304 and 208 leave 48 and 16 columns in the last CTU column. A test crops a
@@ -151,6 +156,9 @@ fields that differ from the command line: ``cap``, ``sizes``, ``sel``,
 raw picture registers ``width``, ``height``, ``pitch``, ``ref_base`` and
 ``cur_base`` or offsets to them (``pitch_add``, ``ref_base_add``,
 ``cur_base_add``). Raw picture registers may only make a descriptor invalid.
+The field ``picture=N`` pushes the CTU on picture ``N`` instead, which takes
+the clip frames ``N`` after the chosen reference and current frames and sits
+at its own addresses, so a valid descriptor can change the picture.
 
 The item ``edges`` pushes, eleven times over, the last row's second-to-last
 CTU, the corner CTU and the CTU above the corner, so a picture whose width and
@@ -162,6 +170,11 @@ mode number ``(m + 2p + g + N) mod 4`` (bit 0 SATD, bit 1 half then
 quarter), where ``m`` is the mask index, ``p`` counts the passes over the
 masks and ``g`` is the push's place among those holding the mask. Two passes
 at walks 0 and 1 therefore give every mask all four modes.
+
+The item ``inside`` belongs to planted motion. It pushes one CTU on every
+shifted pair, the first from the top left in each direction whose 16x16
+blocks take their source samples, with the filter margin, from inside the
+picture.
 
 Running
 -------
@@ -200,8 +213,12 @@ Option                              Meaning
 ``--nostop``                        DEBUG.NOSTOP for every descriptor
 ``--random-modes``                  sizes, cap, lambda, predictor and refinement drawn per CTU
 ``--walk N``                        size masks and refinement modes stepped per push
-``--plant``                         current picture planted from the reference, see Targets
+``--plant``                         every 16x16 block planted at its own vector, see Targets
 ``--plant-range``                   largest planted vector component in samples, 64 by default
+``--shift N``                       N shifted picture pairs, the list pushed on each, see Targets
+``--shift-draw``                    number of vectors drawn, 16 by default
+``--shift-first``                   the draw's vector taken by the first pair
+``--shift-seed``                    seed of the vector draw
 ``--latency MIN:MAX``               burst latency in cycles
 ``--arready``, ``--rvalid``         percentage of cycles without a stall
 ``--zero-latency``                  no latency and no stalls
@@ -215,6 +232,8 @@ Option                              Meaning
 ``--target``, ``--target-limit``    ``worst_case``, ``average``, ``traffic`` or ``planted``,
                                     measured against the limit as Targets describes
 ``--require-edge48 N``              fails unless the 32-and-64 check over 48 rows ran on N CTUs
+``--require-tie64 N``               fails unless the model ties the 64x64 block with its split
+                                    on N whole CTUs
 ``--dry-run``                       runs only the expected path and the independent checks
 ``--verbose``                       prints every CTU and PU record
 ==================================  ==========================================================
@@ -222,8 +241,8 @@ Option                              Meaning
 Targets
 -------
 
-Each target test prints one line ``target NAME: measured X, limit Y`` and
-fails when the figure is worse than the limit. A target that is missed stays
+Each target test prints its figures as ``target NAME: measured X, limit Y``
+and fails when a figure is worse than the limit. A target that is missed stays
 a failing test in the known-issues list.
 
 Throughput is measured over whole CTU rows, pushed as fast as the queue takes
@@ -237,18 +256,27 @@ carries its own row-start reload, and no cycle is charged to two rows.
 ==============  ===========================================  ======================================  ============
 Target          Stimulus                                     Figure                                  Limit
 ==============  ===========================================  ======================================  ============
-worst case      ``tex10`` at 448x128, two rows of seven      the worst row, in cycles per CTU        3,900
-                CTUs, all sizes, cap 240, SATD, 48
-                positions, DEBUG.NOSTOP
+worst case      ``tex10`` at 448x128, two rows of seven      the largest interval between the last   3,900
+                CTUs in one stream, all sizes, cap 240,      beats of consecutive CTUs, and the
+                SATD, 48 positions, DEBUG.NOSTOP             worst row, in cycles per CTU
 average         rows 0 and 1 of every content clip, all      cycles over CTUs, summed over every     1,975
                 sizes, cap 240, SATD, 48 positions,          row of every clip
                 lambda 1.0, predictor zero
-planted motion  ``tex10`` at 448x128 with a planted          16x16 blocks whose 16x16 PU carries     at least 95%
-                current picture, sizes 8 and 16, cap 240,    the planted vector, in percent
-                lambda 0, SAD, 48 positions
+planted motion  16 pictures, each a clip frame shifted by    16x16 PUs that carry the planted        at least 95%
+                one vector, four on each of ``noise10``,     vector, among those whose source lies
+                ``grain10``, ``mpan10`` and ``octave10``     inside the picture, in percent
+                at 256x176, sizes 8 and 16, cap 240,
+                lambda 0, predictor zero, SAD, 48
+                positions
 traffic         row 2 of ``tex10`` at 448x320 and 10 bits    AXI beats times 32 bytes per CTU,       6 GB/s
                                                              times 8,160 CTUs and 30 frames
 ==============  ===========================================  ======================================  ============
+
+The worst case is measured both ways. Every interval between the last beats
+of consecutive CTUs must stay within the limit, the first CTU of the stream
+excepted because it has no earlier beat, so a row's first CTU, which reloads
+its window, counts on its own. Each row's cycles per CTU must stay within the
+limit as well.
 
 Under DEBUG.NOSTOP the scoreboard asserts that every PU record is charged the
 cap. The average is split into one test a clip (``top_average_CLIP``), each
@@ -256,16 +284,50 @@ printing its cycles and CTUs, and ``top_target_average`` sums them with
 ``dv/tests/average.awk``. It fails when a clip test is missing or failed. The
 texture clip is left out of the average.
 
-With ``--plant`` every 16x16 block of the current picture is the reference
-predicted by the model's ``predict`` at a quarter-sample vector of its own,
-each component drawn uniformly within +-64 samples. A vector that would take
-whole sample columns or rows from beyond the picture edge is drawn again,
-because the padding makes such a vector ambiguous. The block reports only the
-chosen partition, so the test enables sizes 8 and 16 with lambda 0. A 16x16
-PU that finds its vector then costs 0, and the merge keeps it because *own*
-wins an equal cost. Every hit therefore appears in the partition, and a block
-that shows 8x8 PUs or another vector is a miss. Each miss is printed with its
-position, the planted vector and what the block reported.
+For planted motion, ``--shift`` makes each picture pair from one clip frame,
+the reference, and that frame shifted as a whole by one quarter-sample
+vector, the current picture. The model's ``shift_plane`` computes the shift
+with its ``predict``, the luma sample interpolation of H.265 (8-tap filters,
+the intermediate shifts of the standard and the rounding of default weighted
+prediction back to the bit depth), so the expected vector does not depend on
+the design. Pair ``p`` of a run takes clip frame ``p`` mod 3 as its
+reference.
+
+The vectors come from one draw of 16 on seed 1. Every block of 16 pairs in a
+draw gets the 16 fractional phases in a shuffled order, and the integer parts
+on each axis come from 16 equal strata of -64 to 63 samples, one stratum a
+pair in a shuffled order, drawn uniformly inside it. So every phase occurs,
+the integer parts span the search range on both axes, and every vector lies
+within -256 to 255 quarter samples, inside the window. Pairs 0 to 3 go to
+``noise10``, 4 to 7 to ``grain10``, 8 to 11 to ``mpan10`` and 12 to 15 to
+``octave10``, each cropped to 256x176. The content has texture in every
+16x16 block, because a flat block has no unique vector. The run checks that
+no counted block is flat. ``mpan10`` has a few blocks with a sample standard
+deviation near one.
+
+Each pair pushes the one CTU chosen by the item ``inside``, in the modes of
+the table. A 16x16 PU is counted when its source block, widened by three
+samples before and four after on an axis with a fraction, lies inside the
+picture. Other PUs are left out, because the edge padding makes their vector
+ambiguous, and their number is printed. The block reports only the chosen
+partition, so sizes 8 and 16 are enabled with lambda 0. A 16x16 PU that finds
+its vector then costs 0, and the merge keeps it because *own* wins an equal
+cost. Every hit therefore appears in the partition, and a block that shows
+8x8 PUs or another vector is a miss. Each miss is printed with its pair,
+position, the planted vector and what the block reported. Each clip's run
+(``top_planted_CLIP``) prints its pairs and its figure without holding the
+limit, and ``top_target_planted`` sums the clips with
+``dv/tests/planted.awk`` and holds the limit. The search starts from the zero
+vector only, so large vectors are found only when the search's expansions
+lead it there.
+
+With ``--plant`` every 16x16 block of the current picture is instead the
+reference predicted at a quarter-sample vector of its own, each component
+drawn uniformly within +-64 samples. A vector that would take whole sample
+columns or rows from beyond the picture edge is drawn again.
+``top_stress_planted_blocks`` runs it on ``tex10`` at 448x128 in the same
+modes and holds it to the same 95%. It is a stress case, harder than the
+requirement's whole-picture shift, and not the target's measurement.
 
 The traffic figure counts every beat at the AXI port, reads past a stripe's
 end included, in units of 10^9 bytes. A continuing CTU fetches four stripes
@@ -274,9 +336,11 @@ depend on its length. Row 2 of a 320-row picture has its window whole in
 height, as every 4320p row but the first and last has.
 
 ``make test-long`` measures the same targets on longer rows and whole frames:
-the worst case on 1024x128 (16 CTUs a row), planted motion on the whole
-texture clip and on ``edge64``, traffic on a row of 16 CTUs, and the average
-on whole frames of every content clip.
+the worst case on 1024x128 (16 CTUs a row), planted motion on a draw of 64
+vectors on seed 2, all 64 pairs on each of the four planted clips
+(``top_long_planted``), the per-block stress case on the whole texture clip
+and on ``edge64``, traffic on a row of 16 CTUs, and the average on whole
+frames of every content clip.
 
 On rows as long as those of 4320p the average is measured by ``make
 test-long-8k``, which ``make test-long`` also runs. Each clip of
@@ -393,11 +457,16 @@ top_edge48_sizes_32_64        sizes 32 and 64 on a bottom row of 48 rows, the ex
                               partition and evaluated count on all five CTUs
 top_cycles_8_16               sizes 8 and 16 at cap 240 with NOSTOP and res_ready always     R6, 8x8 pass issue, contexts
                               high, the cycles of every CTU printed
-top_target_worst_case         worst-case target, see Targets                                 R5, R11, worst-case target
+top_target_worst_case         worst-case target, the largest interval between last beats     R5, R11, worst-case target
+                              and the worst row, see Targets
 top_average_CLIP              rows 0 and 1 of one content clip in ordinary modes, one test   average target
                               a clip
 top_target_average            average target over the clip tests, see Targets                R5, average target
-top_target_planted            planted-motion target, see Targets                             planted-motion target
+top_planted_CLIP              four pictures of one clip shifted by one vector each, one CTU  planted-motion target
+                              a picture, misses and left-out PUs printed, one test a clip
+top_target_planted            planted-motion target over the clip tests, see Targets         planted-motion target
+top_stress_planted_blocks     every 16x16 block of ``tex10`` planted at its own vector       planted motion, stress case
+                              within +-64, see Targets
 top_target_traffic            reference traffic, see Targets                                 reference traffic
 ============================  =============================================================  ==================================
 

@@ -226,6 +226,27 @@ void predict(const Plane& ref, int bitdepth, int x, int y, int n, int px, int py
   }
 }
 
+Plane shift_plane(const Plane& ref, int bitdepth, int px, int py) {
+  constexpr int kBlock = 16;
+  Plane out;
+  out.width = ref.width;
+  out.height = ref.height;
+  out.samples.resize(ref.samples.size());
+  std::vector<uint16_t> block(kBlock * kBlock);
+  for (int y = 0; y < ref.height; y += kBlock) {
+    for (int x = 0; x < ref.width; x += kBlock) {
+      predict(ref, bitdepth, x, y, kBlock, px, py, block.data());
+      for (int row = 0; row < kBlock && y + row < ref.height; ++row) {
+        for (int column = 0; column < kBlock && x + column < ref.width; ++column) {
+          out.samples[static_cast<size_t>(y + row) * ref.width + x + column] =
+              block[row * kBlock + column];
+        }
+      }
+    }
+  }
+  return out;
+}
+
 uint32_t sad(const Plane& cur, int x, int y, int n, const uint16_t* pred) {
   uint32_t sum = 0;
   for (int row = 0; row < n; ++row) {
@@ -490,6 +511,7 @@ CtuResult run_ctu(const Plane& cur, const Plane& ref, const Descriptor& d, unsig
       const bool has_own = map_bit(maps.search[size_code], z);
       const bool has_split = split_valid && smaller_size_enabled(sizes, size_code);
       const uint64_t own_cost = pus[size_code][z].cost;
+      if (has_own && has_split && own_cost == split_cost) result.merge_tie[size_code] = true;
       if (has_own && (!has_split || own_cost <= split_cost)) {
         choice.valid = true;
         choice.own = true;

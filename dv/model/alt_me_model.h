@@ -63,6 +63,9 @@ struct CtuResult {
   bool read_error = false;
   unsigned total_evaluated = 0;
   std::vector<PuResult> pus;  // chosen partition, z-order
+
+  // own and split cost equal in the merge of an inside block, per size code
+  bool merge_tie[4] = {false, false, false, false};
 };
 
 // primitives
@@ -74,6 +77,9 @@ bool better(uint32_t cost_a, int mv_x_a, int mv_y_a, uint32_t cost_b, int mv_x_b
 void predict(const Plane& ref, int bitdepth, int x, int y, int n, int px, int py, uint16_t* out);
 uint32_t sad(const Plane& cur, int x, int y, int n, const uint16_t* pred);
 uint32_t satd(const Plane& cur, int x, int y, int n, const uint16_t* pred);
+
+// whole plane predicted at one vector, block by block with predict
+Plane shift_plane(const Plane& ref, int bitdepth, int px, int py);
 
 // one pu at picture (x, y) of size n
 ImeResult tz_search(const Plane& cur, const Plane& ref, int x, int y, int n, const Descriptor& d);

@@ -269,6 +269,26 @@ void test_predict_against_plane_shift() {
   check("predict_full_scale_noise", ok, detail);
 }
 
+void test_shift_plane() {
+  bool ok = true;
+  std::string detail;
+  for (const int bitdepth : {8, 10}) {
+    const Plane ref = noise_plane(40, 24, bitdepth, 3 + bitdepth);
+    for (int phase = 0; phase < 16; ++phase) {
+      const int qx = 4 * (phase % 3) - 5 + (phase & 3);
+      const int qy = -4 * (phase % 2) + 3 + (phase >> 2);
+      const Plane expected = shifted_quarter(ref, bitdepth, qx, qy);
+      const Plane seen = shift_plane(ref, bitdepth, qx, qy);
+      if (seen.samples != expected.samples) {
+        ok = false;
+        detail = "depth " + std::to_string(bitdepth) + " vector " + std::to_string(qx) + "," +
+                 std::to_string(qy);
+      }
+    }
+  }
+  check("shift_plane_every_phase", ok, detail);
+}
+
 void test_predict_integer() {
   const Plane ref = noise_plane(40, 40, 10, 5);
   const int n = 8;
@@ -642,6 +662,10 @@ void test_ctu_flat() {
             whole.total_evaluated == 85 * 49 && whole.tag == 0xBEEF && !whole.bad &&
             whole.pus[0].cost == 0;
   check("ctu_flat_own_wins_ties", ok, detail + " total " + std::to_string(whole.total_evaluated));
+  check("ctu_flat_ties_at_every_size",
+        whole.merge_tie[kSize16] && whole.merge_tie[kSize32] && whole.merge_tie[kSize64] &&
+            !whole.merge_tie[kSize8],
+        "");
 
   d.ctu_y = 33;
   d.mode.sizes = 0xC;
@@ -799,6 +823,7 @@ int main() {
   test_predict_constant();
   test_predict_ramp();
   test_predict_against_plane_shift();
+  test_shift_plane();
   test_predict_integer();
   test_distortion();
   test_tz_shift();

@@ -4,6 +4,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <fstream>
+#include <map>
 #include <sstream>
 
 #include "registers.h"
@@ -39,14 +40,22 @@ Harness::Harness(const Options& options, VerilatedContext* context)
   if (!options_.clip.empty()) {
     std::string error;
     if (!find_clip(options_.clip_list, options_.clip, &clip_, &error)) throw TestFailure(error);
-    const std::string path = options_.clip_dir + "/" + options_.clip + ".yuv";
-    if (!load_luma(path, clip_, options_.ref_frame, &clip_ref_, &error) ||
-        !load_luma(path, clip_, options_.cur_frame, &clip_cur_, &error)) {
-      throw TestFailure(error);
-    }
     clip_loaded_ = true;
+    clip_frame(options_.ref_frame);
+    clip_frame(options_.cur_frame);
   }
+  if (options_.shift_pairs > 0) draw_shifts();
   reset_mirror();
+}
+
+const altme::Plane& Harness::clip_frame(int frame) {
+  auto found = clip_frames_.find(frame);
+  if (found != clip_frames_.end()) return found->second;
+  std::string error;
+  altme::Plane plane;
+  const std::string path = options_.clip_dir + "/" + options_.clip + ".yuv";
+  if (!load_luma(path, clip_, frame, &plane, &error)) throw TestFailure(error);
+  return clip_frames_[frame] = std::move(plane);
 }
 
 Harness::~Harness() {
@@ -237,28 +246,48 @@ void Harness::reset_mirror() {
 
 // pictures
 
-const PictureSet& Harness::pictures(int bitdepth) {
-  auto found = picture_sets_.find(bitdepth);
+// Picture N takes the clip frames N after the chosen ones, so a test can change the picture
+// between pushes. A shifted pair predicts its current picture from its reference instead.
+const PictureSet& Harness::pictures(int bitdepth, int index) {
+  const auto key = std::make_pair(bitdepth, index);
+  auto found = picture_sets_.find(key);
   if (found != picture_sets_.end()) return *found->second;
   if (!clip_loaded_) throw TestFailure("the test needs --clip");
+  if (index < 0 || (options_.shift_pairs > 0 && index >= options_.shift_pairs)) {
+    throw TestFailure("no picture " + std::to_string(index));
+  }
 
   auto set = std::make_unique<PictureSet>();
   set->bitdepth = bitdepth;
+  set->index = index;
   set->width = options_.width ? options_.width : clip_.width;
   set->height = options_.height ? options_.height : clip_.height;
   if (set->width > clip_.width || set->height > clip_.height) {
     throw TestFailure("picture size exceeds the clip");
   }
-  set->ref = convert_plane(clip_ref_, clip_.bitdepth, bitdepth, set->width, set->height);
-  set->cur = convert_plane(clip_cur_, clip_.bitdepth, bitdepth, set->width, set->height);
-  if (options_.plant) plant_motion(set.get());
+  const altme::Plane& ref = clip_frame((options_.ref_frame + index) % clip_.frames);
+  set->ref = convert_plane(ref, clip_.bitdepth, bitdepth, set->width, set->height);
+  if (options_.shift_pairs > 0) {
+    set->shifted = true;
+    set->shift_x = shifts_[size_t(index)].first;
+    set->shift_y = shifts_[size_t(index)].second;
+    set->cur = altme::shift_plane(set->ref, bitdepth, set->shift_x, set->shift_y);
+  } else {
+    const altme::Plane& cur = clip_frame((options_.cur_frame + index) % clip_.frames);
+    set->cur = convert_plane(cur, clip_.bitdepth, bitdepth, set->width, set->height);
+  }
+  if (options_.plant) {
+    if (index) throw TestFailure("planted blocks take one picture");
+    plant_motion(set.get());
+  }
 
   const uint64_t rounded = (stripe_bytes(set->height, bitdepth) + 31) & ~uint64_t(31);
   const int pad = options_.pitch_pad >= 0 ? options_.pitch_pad : int(random_() % 4);
   set->pitch = rounded + 32 * uint64_t(pad);
   if (!next_base_) next_base_ = (uint64_t(1) << 39) + (random_() % 0x4000000) * 32;
 
-  const std::string suffix = std::to_string(bitdepth);
+  const std::string suffix =
+      std::to_string(bitdepth) + (index ? "_" + std::to_string(index) : std::string());
   const altme::Plane* planes[2] = {&set->ref, &set->cur};
   const std::string names[2] = {"ref" + suffix, "cur" + suffix};
   for (int i = 0; i < 2; ++i) {
@@ -287,8 +316,46 @@ const PictureSet& Harness::pictures(int bitdepth) {
   set->cur_region = names[1];
 
   const PictureSet& stored = *set;
-  picture_sets_[bitdepth] = std::move(set);
+  picture_sets_[key] = std::move(set);
   return stored;
+}
+
+// Pair p of a draw gets the fractional phase perm[p mod 16], a new permutation for every 16
+// pairs, and integer parts from strata perm_x[p] and perm_y[p] of as many equal strata of -64
+// to 63. A draw of 16 therefore holds every phase and spans the search range on both axes.
+void Harness::draw_shifts() {
+  const int total = options_.shift_draw;
+  if (total < 1 || total > 128 || options_.shift_first < 0 ||
+      options_.shift_first + options_.shift_pairs > total) {
+    throw TestFailure("shifted pairs must lie inside a draw of 1 to 128");
+  }
+  std::mt19937_64 draw(options_.shift_seed);
+  std::vector<int> phases;
+  for (int block = 0; block < total; block += 16) {
+    std::vector<int> perm(16);
+    for (int i = 0; i < 16; ++i) perm[i] = i;
+    std::shuffle(perm.begin(), perm.end(), draw);
+    phases.insert(phases.end(), perm.begin(), perm.end());
+  }
+  std::vector<int> strata_x(static_cast<size_t>(total));
+  for (int i = 0; i < total; ++i) strata_x[size_t(i)] = i;
+  std::vector<int> strata_y = strata_x;
+  std::shuffle(strata_x.begin(), strata_x.end(), draw);
+  std::shuffle(strata_y.begin(), strata_y.end(), draw);
+  auto integer = [&](int stratum) {
+    const int low = -64 + 128 * stratum / total;
+    const int high = -64 + 128 * (stratum + 1) / total - 1;
+    return low + int(draw() % uint64_t(high - low + 1));
+  };
+
+  std::vector<std::pair<int, int>> all;
+  for (int p = 0; p < total; ++p) {
+    const int ix = integer(strata_x[size_t(p)]);
+    const int iy = integer(strata_y[size_t(p)]);
+    all.push_back({4 * ix + (phases[size_t(p)] & 3), 4 * iy + (phases[size_t(p)] >> 2)});
+  }
+  shifts_.assign(all.begin() + options_.shift_first,
+                 all.begin() + options_.shift_first + options_.shift_pairs);
 }
 
 // Every 16x16 block of the current picture is the reference predicted at its own quarter-sample
@@ -324,6 +391,27 @@ void Harness::plant_motion(PictureSet* set) {
 
 // descriptors
 
+// the first CTU, from the top left, whose 16x16 blocks take their samples and filter margin
+// from inside the picture
+void Harness::add_inside_ctu(int pair, std::vector<DescriptorSpec>* specs) {
+  const PictureSet& set = pictures(default_spec(0, 0).bitdepth, pair);
+  if (!set.shifted) throw TestFailure("the item inside needs --shift");
+  int position[2] = {0, 0};
+  const int vector[2] = {set.shift_x, set.shift_y};
+  const int extent[2] = {set.width, set.height};
+  for (int axis = 0; axis < 2; ++axis) {
+    const int margin = (vector[axis] & 3) ? 3 : 0;
+    while (64 * position[axis] + (vector[axis] >> 2) - margin < 0) ++position[axis];
+    if (64 * position[axis] >= extent[axis]) {
+      throw TestFailure("the picture is too small for the vector of pair " +
+                        std::to_string(pair));
+    }
+  }
+  DescriptorSpec spec = default_spec(position[0], position[1]);
+  spec.picture = pair;
+  specs->push_back(spec);
+}
+
 DescriptorSpec Harness::default_spec(int ctu_x, int ctu_y) {
   DescriptorSpec spec;
   spec.ctu_x = ctu_x;
@@ -354,7 +442,24 @@ void Harness::randomize(DescriptorSpec* spec) {
   spec->half_quarter = random_() & 1;
 }
 
+// a shifted run pushes the list once for every pair
 std::vector<DescriptorSpec> Harness::parse_ctus(const std::string& text) {
+  if (options_.shift_pairs <= 0) return parse_items(text);
+  std::vector<DescriptorSpec> specs;
+  for (int pair = 0; pair < options_.shift_pairs; ++pair) {
+    if (text == "inside") {
+      add_inside_ctu(pair, &specs);
+      continue;
+    }
+    for (DescriptorSpec spec : parse_items(text)) {
+      spec.picture = pair;
+      specs.push_back(spec);
+    }
+  }
+  return specs;
+}
+
+std::vector<DescriptorSpec> Harness::parse_items(const std::string& text) {
   const int bitdepth = options_.bitdepth ? options_.bitdepth : clip_.bitdepth;
   const PictureSet& set = pictures(bitdepth);
   const int columns = (set.width + 63) / 64;
@@ -454,6 +559,7 @@ std::vector<DescriptorSpec> Harness::parse_case(const std::string& path) {
       else if (key == "hq") spec.half_quarter = n != 0;
       else if (key == "nostop") spec.nostop = n != 0;
       else if (key == "depth") spec.bitdepth = int(n);
+      else if (key == "picture") spec.picture = int(n);
       else if (key == "width") spec.width = n;
       else if (key == "height") spec.height = n;
       else if (key == "pitch") spec.pitch = n;
@@ -470,7 +576,7 @@ std::vector<DescriptorSpec> Harness::parse_case(const std::string& path) {
 }
 
 bool Harness::push(const DescriptorSpec& spec, PushMode mode) {
-  const PictureSet* set = &pictures(spec.bitdepth);
+  const PictureSet* set = &pictures(spec.bitdepth, spec.picture);
   const uint64_t ref_base =
       (spec.ref_base >= 0 ? uint64_t(spec.ref_base) : set->ref_base) + spec.ref_base_add;
   const uint64_t cur_base =
@@ -515,6 +621,7 @@ bool Harness::push(const DescriptorSpec& spec, PushMode mode) {
     push_record.ctu_x = expected.desc.ctu_x;
     push_record.ctu_y = expected.desc.ctu_y;
     push_record.bad = expected.desc.bad;
+    push_record.pictures = set;
     push_records_.push_back(push_record);
     received_.push_back(record);
     return true;
@@ -553,6 +660,7 @@ bool Harness::push(const DescriptorSpec& spec, PushMode mode) {
   record.ctu_y = expected.desc.ctu_y;
   record.bad = expected.desc.bad;
   record.cycle = cycle_;
+  record.pictures = set;
   push_records_.push_back(record);
   scoreboard_.expect(std::move(expected));
   return true;
@@ -600,6 +708,8 @@ ExpectedCtu Harness::expectation(const PictureSet* set, const uint32_t* value) {
   expected.pictures = set;
   expected.result = altme::run_ctu(set->cur, set->ref, d);
   expected.read_error = predict_read_error(value, set);
+  const bool whole = 64 * d.ctu_x + 64 <= width && 64 * d.ctu_y + 64 <= height;
+  if (whole && expected.result.merge_tie[altme::kSize64]) ++tie64_ctus_;
 
   if (options_.check_passes) {
     const altme::BlockMaps maps =
@@ -809,6 +919,8 @@ bool Harness::finish() {
     if (!options_.target.empty()) report_targets();
   } else if (options_.target == "planted") {
     report_planted();
+  } else if (options_.target == "planted_blocks") {
+    report_planted_blocks();
   }
   if (scoreboard_.edge48_checked) {
     std::printf("sizes 32 and 64 over 48 rows checked on %d ctus\n", scoreboard_.edge48_checked);
@@ -817,6 +929,13 @@ bool Harness::finish() {
     fail("sizes 32 and 64 over 48 rows checked on " +
          std::to_string(scoreboard_.edge48_checked) + " CTUs, expected " +
          std::to_string(options_.require_edge48));
+  }
+  if (options_.require_tie64 > 0) {
+    std::printf("64x64 ties with the split in whole ctus: %d\n", tie64_ctus_);
+    if (tie64_ctus_ < options_.require_tie64) {
+      fail("the model ties at 64x64 on " + std::to_string(tie64_ctus_) + " whole CTUs, expected " +
+           std::to_string(options_.require_tie64));
+    }
   }
 
   std::vector<std::string> all;
@@ -856,6 +975,7 @@ void Harness::report_targets() {
 
   struct Row {
     int y = 0;
+    const PictureSet* pictures = nullptr;
     int ctus = 0;
     uint64_t start = 0;
     uint64_t end = 0;
@@ -864,9 +984,10 @@ void Harness::report_targets() {
   for (size_t i = 0; i < push_records_.size(); ++i) {
     const PushRecord& push = push_records_[i];
     if (push.bad) continue;
-    if (rows.empty() || rows.back().y != push.ctu_y) {
+    if (rows.empty() || rows.back().y != push.ctu_y || rows.back().pictures != push.pictures) {
       Row row;
       row.y = push.ctu_y;
+      row.pictures = push.pictures;
       row.start = rows.empty() ? push.cycle : std::max(push.cycle, rows.back().end);
       rows.push_back(row);
     }
@@ -899,10 +1020,33 @@ void Harness::report_targets() {
       fail("worst case needs all sizes, cap 240, SATD, 48 positions, NOSTOP and random latency");
     }
     int long_rows = 0;
-    for (const Row& row : rows) long_rows += row.ctus >= 6;
-    if (long_rows < 2) fail("worst case needs two rows of at least six CTUs");
-    std::printf("target worst_case: measured %.0f, limit %.0f\n", worst_row, limit);
-    if (worst_row > limit) fail("worst case above its limit");
+    bool continuous = true;
+    for (const Row& row : rows) long_rows += row.ctus >= 7;
+    for (const PushRecord& push : push_records_) continuous &= !push.bad;
+    if (long_rows < 2 || !continuous) {
+      fail("worst case needs two rows of at least seven CTUs in one stream of valid pushes");
+    }
+
+    // The first CTU of the stream has no earlier last beat, so it starts no interval.
+    uint64_t worst_interval = 0;
+    size_t worst_at = 0;
+    for (size_t i = 1; i < received_.size(); ++i) {
+      const uint64_t interval = received_[i].last_cycle - received_[i - 1].last_cycle;
+      if (interval > worst_interval) {
+        worst_interval = interval;
+        worst_at = i;
+      }
+    }
+    if (received_.size() > 1) {
+      std::printf("largest interval: %llu cycles, to the last beat of ctu (%d,%d)\n",
+                  static_cast<unsigned long long>(worst_interval), received_[worst_at].ctu_x,
+                  received_[worst_at].ctu_y);
+    }
+    std::printf("target worst_case interval: measured %llu, limit %.0f\n",
+                static_cast<unsigned long long>(worst_interval), limit);
+    std::printf("target worst_case row: measured %.0f, limit %.0f\n", worst_row, limit);
+    if (double(worst_interval) > limit) fail("worst case interval above its limit");
+    if (worst_row > limit) fail("worst case row average above its limit");
   } else if (target == "average") {
     const bool modes = o.sizes == 0xF && o.size_sel == 0 && o.cap == 240 && o.satd &&
                        !o.half_quarter && !o.nostop && !o.random_modes && o.walk < 0;
@@ -928,16 +1072,59 @@ void Harness::report_targets() {
     if (rate > limit) fail("reference traffic above its limit");
   } else if (target == "planted") {
     report_planted();
+  } else if (target == "planted_blocks") {
+    report_planted_blocks();
   } else {
     fail("no target named " + target);
   }
 }
 
+namespace {
+
+// the chosen PU that holds 16x16 block (bx, by) of a CTU
+const PuRecord* covering_pu(const CtuRecord& record, int bx, int by) {
+  const PuRecord* cover = nullptr;
+  for (const auto& pu : record.pus) {
+    const int n = 8 << pu.size;
+    if (8 * pu.x8 <= 16 * bx && 16 * bx < 8 * pu.x8 + n && 8 * pu.y8 <= 16 * by &&
+        16 * by < 8 * pu.y8 + n) {
+      cover = &pu;
+    }
+  }
+  return cover;
+}
+
+bool exact_hit(const PuRecord* cover, int vx, int vy) {
+  return cover && cover->size == altme::kSize16 && cover->mv_x == vx && cover->mv_y == vy;
+}
+
+void print_seen(const PuRecord* cover) {
+  if (!cover) {
+    std::printf("no PU\n");
+  } else if (cover->size != altme::kSize16) {
+    std::printf("a %dx%d PU with (%d,%d)\n", 8 << cover->size, 8 << cover->size, cover->mv_x,
+                cover->mv_y);
+  } else {
+    std::printf("(%d,%d)\n", cover->mv_x, cover->mv_y);
+  }
+}
+
+// the source block and, on an axis with a fraction, the filter margin lie inside the picture
+bool source_inside(int position, int vector, int extent) {
+  const int margin_low = (vector & 3) ? 3 : 0;
+  const int margin_high = (vector & 3) ? 4 : 0;
+  const int first = position + (vector >> 2) - margin_low;
+  const int last = position + (vector >> 2) + 15 + margin_high;
+  return first >= 0 && last <= extent - 1;
+}
+
+}  // namespace
+
 // The block reports only the chosen partition, so a 16x16 block under a chosen 32x32 PU
 // counts as a miss.
-void Harness::report_planted() {
+void Harness::report_planted_blocks() {
   if (picture_sets_.size() != 1 || picture_sets_.begin()->second->planted.empty()) {
-    fail("planted needs --plant and one picture");
+    fail("planted blocks need --plant and one picture");
     return;
   }
   const PictureSet& set = *picture_sets_.begin()->second;
@@ -953,36 +1140,102 @@ void Harness::report_planted() {
         const int y = 64 * record.ctu_y + 16 * by;
         if (x >= set.width || y >= set.height) continue;
         const auto& want = set.planted[size_t(y / 16) * blocks_per_row + x / 16];
-        const PuRecord* cover = nullptr;
-        for (const auto& pu : record.pus) {
-          const int n = 8 << pu.size;
-          if (8 * pu.x8 <= 16 * bx && 16 * bx < 8 * pu.x8 + n && 8 * pu.y8 <= 16 * by &&
-              16 * by < 8 * pu.y8 + n) {
-            cover = &pu;
-          }
-        }
+        const PuRecord* cover = covering_pu(record, bx, by);
         ++total;
-        if (cover && cover->size == altme::kSize16 && cover->mv_x == want.first &&
-            cover->mv_y == want.second) {
+        if (exact_hit(cover, want.first, want.second)) {
           ++hits;
           continue;
         }
         std::printf("miss ctu (%d,%d) pu (%d,%d): expected (%d,%d), seen ", record.ctu_x,
                     record.ctu_y, 16 * bx, 16 * by, want.first, want.second);
-        if (!cover) std::printf("no PU\n");
-        else if (cover->size != altme::kSize16) {
-          std::printf("a %dx%d PU with (%d,%d)\n", 8 << cover->size, 8 << cover->size,
-                      cover->mv_x, cover->mv_y);
-        } else std::printf("(%d,%d)\n", cover->mv_x, cover->mv_y);
+        print_seen(cover);
       }
     }
   }
   if (!total) {
-    fail("planted has no 16x16 block to count");
+    fail("planted blocks have no 16x16 block to count");
     return;
   }
   const double percent = 100.0 * hits / total;
-  std::printf("planted: %d of %d 16x16 PUs exact\n", hits, total);
-  std::printf("target planted: measured %.1f%%, limit %.1f%%\n", percent, options_.target_limit);
-  if (percent < options_.target_limit) fail("planted motion below its limit");
+  std::printf("planted blocks: %d of %d 16x16 PUs exact\n", hits, total);
+  std::printf("target planted_blocks: measured %.1f%%, limit %.1f%%\n", percent,
+              options_.target_limit);
+  if (percent < options_.target_limit) fail("planted blocks below the limit");
+}
+
+// Every 16x16 block of a pushed CTU is counted when its source block and filter margin lie
+// inside the reference. The run prints its figure and leaves the limit to the sum over the
+// clips.
+void Harness::report_planted() {
+  struct Count {
+    const PictureSet* set = nullptr;
+    int hits = 0;
+    int counted = 0;
+    int left_out = 0;
+  };
+  std::map<int, Count> pairs;
+  Count total;
+  int flat = 0;
+  for (size_t i = 0; i < push_records_.size(); ++i) {
+    const PushRecord& push = push_records_[i];
+    if (push.bad) continue;
+    if (!push.pictures || !push.pictures->shifted) {
+      fail("planted needs every valid push on a shifted pair");
+      return;
+    }
+    const PictureSet& set = *push.pictures;
+    const CtuRecord& record = received_[i];
+    Count& pair = pairs[set.index];
+    pair.set = &set;
+    for (int by = 0; by < 4; ++by) {
+      for (int bx = 0; bx < 4; ++bx) {
+        const int x = 64 * record.ctu_x + 16 * bx;
+        const int y = 64 * record.ctu_y + 16 * by;
+        if (x + 16 > set.width || y + 16 > set.height) continue;
+        if (!source_inside(x, set.shift_x, set.width) ||
+            !source_inside(y, set.shift_y, set.height)) {
+          ++pair.left_out;
+          continue;
+        }
+        ++pair.counted;
+
+        uint16_t low = 0xFFFF, high = 0;
+        for (int row = 0; row < 16; ++row) {
+          for (int column = 0; column < 16; ++column) {
+            const uint16_t sample = set.cur.samples[size_t(y + row) * set.width + x + column];
+            low = std::min(low, sample);
+            high = std::max(high, sample);
+          }
+        }
+        flat += low == high;
+
+        const PuRecord* cover = covering_pu(record, bx, by);
+        if (exact_hit(cover, set.shift_x, set.shift_y)) {
+          ++pair.hits;
+          continue;
+        }
+        std::printf("miss pair %d ctu (%d,%d) pu (%d,%d): expected (%d,%d), seen ", set.index,
+                    record.ctu_x, record.ctu_y, 16 * bx, 16 * by, set.shift_x, set.shift_y);
+        print_seen(cover);
+      }
+    }
+  }
+  for (const auto& [index, pair] : pairs) {
+    std::printf("pair %d vector (%d,%d): %d of %d exact, %d left out\n",
+                options_.shift_first + index, pair.set->shift_x, pair.set->shift_y, pair.hits,
+                pair.counted, pair.left_out);
+    total.hits += pair.hits;
+    total.counted += pair.counted;
+    total.left_out += pair.left_out;
+  }
+  if (flat) fail(std::to_string(flat) + " counted 16x16 blocks are flat and have no unique vector");
+  if (!total.counted) {
+    fail("planted has no 16x16 block to count");
+    return;
+  }
+  const double percent = 100.0 * total.hits / total.counted;
+  std::printf("planted %s: %d of %d 16x16 PUs exact, %d left out at the picture edge\n",
+              options_.clip.c_str(), total.hits, total.counted, total.left_out);
+  std::printf("clip %s: measured %.1f%%, limit %.1f%% over every clip\n", options_.clip.c_str(),
+              percent, options_.target_limit);
 }

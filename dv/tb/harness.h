@@ -48,6 +48,10 @@ struct Options {
   int walk = -1;
   bool plant = false;
   int plant_range = 64;
+  int shift_pairs = 0;
+  int shift_first = 0;
+  int shift_draw = 16;
+  uint64_t shift_seed = 1;
 
   // environment
   AxiConfig axi;
@@ -64,6 +68,7 @@ struct Options {
   std::string target;
   double target_limit = 0;
   int require_edge48 = 0;
+  int require_tie64 = 0;
 };
 
 struct DescriptorSpec {
@@ -80,6 +85,7 @@ struct DescriptorSpec {
   bool half_quarter = false;
   bool nostop = false;
   int bitdepth = 10;
+  int picture = 0;
 
   // raw picture register values for this push, -1 keeps the picture's own
   int64_t width = -1;
@@ -99,6 +105,7 @@ struct PushRecord {
   int ctu_y = 0;
   bool bad = false;
   uint64_t cycle = 0;
+  const PictureSet* pictures = nullptr;
 };
 
 struct TestFailure : std::runtime_error {
@@ -132,7 +139,7 @@ class Harness {
   void wait_status(uint32_t mask, uint32_t value, uint64_t limit = 2000000);
 
   // pictures and descriptors
-  const PictureSet& pictures(int bitdepth);
+  const PictureSet& pictures(int bitdepth, int index = 0);
   DescriptorSpec default_spec(int ctu_x, int ctu_y);
   std::vector<DescriptorSpec> parse_ctus(const std::string& text);
   std::vector<DescriptorSpec> parse_case(const std::string& path);
@@ -185,10 +192,15 @@ class Harness {
   void set_register(uint32_t address, uint32_t value);
   void reset_mirror();
   bool predict_read_error(const uint32_t* registers, const PictureSet* pictures);
+  const altme::Plane& clip_frame(int frame);
   void plant_motion(PictureSet* set);
+  void draw_shifts();
+  void add_inside_ctu(int pair, std::vector<DescriptorSpec>* specs);
+  std::vector<DescriptorSpec> parse_items(const std::string& text);
   void apply_walk(std::vector<DescriptorSpec>* specs, int group);
   void report_cycles();
   void report_targets();
+  void report_planted_blocks();
   void report_planted();
 
   Options options_;
@@ -208,9 +220,10 @@ class Harness {
 
   ClipInfo clip_;
   bool clip_loaded_ = false;
-  altme::Plane clip_ref_;
-  altme::Plane clip_cur_;
-  std::map<int, std::unique_ptr<PictureSet>> picture_sets_;
+  std::map<int, altme::Plane> clip_frames_;
+  std::map<std::pair<int, int>, std::unique_ptr<PictureSet>> picture_sets_;
+  std::vector<std::pair<int, int>> shifts_;
+  int tie64_ctus_ = 0;
   uint64_t next_base_ = 0;
 
   std::map<uint32_t, uint32_t> mirror_;

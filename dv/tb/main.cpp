@@ -99,6 +99,11 @@ Options parse(int argc, char** argv) {
       else if (key == "--idle-limit") options.idle_limit = uint64_t(number(key, value));
       else if (key == "--walk") options.walk = int(number(key, value));
       else if (key == "--plant-range") options.plant_range = int(number(key, value));
+      else if (key == "--shift") options.shift_pairs = int(number(key, value));
+      else if (key == "--shift-first") options.shift_first = int(number(key, value));
+      else if (key == "--shift-draw") options.shift_draw = int(number(key, value));
+      else if (key == "--shift-seed") options.shift_seed = uint64_t(number(key, value));
+      else if (key == "--require-tie64") options.require_tie64 = int(number(key, value));
       else if (key == "--target") options.target = value;
       else if (key == "--target-limit") options.target_limit = double(number(key, value));
       else if (key == "--require-edge48") options.require_edge48 = int(number(key, value));
@@ -108,6 +113,7 @@ Options parse(int argc, char** argv) {
     }
   }
   if (options.name.empty()) options.name = options.test;
+  if (options.plant && options.shift_pairs > 0) throw TestFailure("--plant and --shift exclude each other");
   return options;
 }
 

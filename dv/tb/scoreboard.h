@@ -18,11 +18,17 @@ struct PictureSet {
   uint64_t cur_base = 0;
   std::string ref_region;
   std::string cur_region;
+  int index = 0;
   altme::Plane ref;
   altme::Plane cur;
 
   // planted quarter-sample vector of every 16x16 block, in raster order
   std::vector<std::pair<int, int>> planted;
+
+  // whole-picture vector of a shifted pair, in quarter samples
+  bool shifted = false;
+  int shift_x = 0;
+  int shift_y = 0;
 };
 
 struct ExpectedCtu {

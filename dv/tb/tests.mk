@@ -113,8 +113,8 @@ top_cycles_8_16_ARGS := --test run --clip tex10 --size 448x128 --ctus 0-6:0 --ca
 TOP_TARGET_MODES := --cap 240 --sizes 0xF --satd --res-ready 100 --res-stall 0 --print-cycles
 top_target_worst_case_ARGS := --test run --clip tex10 --size 448x128 --ctus all \
 	$(TOP_TARGET_MODES) --nostop --target worst_case --target-limit 3900
-top_target_planted_ARGS := --test run --clip tex10 --size 448x128 --ctus all --plant --cap 240 \
-	--sizes 0x3 --lambda 0 --target planted --target-limit 95
+top_stress_planted_blocks_ARGS := --test run --clip tex10 --size 448x128 --ctus all --plant \
+	--cap 240 --sizes 0x3 --lambda 0 --target planted_blocks --target-limit 95
 top_target_traffic_ARGS := --test run --clip tex10 --size 448x320 --ctus 0-6:2 --cap 16 \
 	--target traffic --target-limit 6
 
@@ -128,18 +128,31 @@ TOP_TESTS := top_regs_reset top_regs_access top_irq_counters top_queue_full top_
 	top_r2_runs top_r3_fme_race top_r4_edge_walk top_r4_edge_near top_r11_nostop \
 	top_sizes_walk10_a top_sizes_walk10_b top_sizes_walk8_a top_sizes_walk8_b top_op_points \
 	top_caps top_partial_w200 top_partial_w216 top_partial_w240 \
-	top_edge48_sizes_32_64 top_cycles_8_16 top_target_worst_case top_target_planted \
+	top_edge48_sizes_32_64 top_cycles_8_16 top_target_worst_case top_stress_planted_blocks \
 	top_target_traffic
 
 # Average on rows 0 and 1 of every content clip, summed over the clips by one more test. The
-# texture clip serves the other targets and is left out.
+# texture clips serve the other targets and are left out.
 TOP_AVERAGE_LIMIT := 1975
-TOP_AVERAGE_CLIPS := $(filter-out tex10,$(shell awk '$$1 !~ /^\#/ && NF { print $$1 }' \
+TOP_AVERAGE_CLIPS := $(filter-out tex10 octave10,$(shell awk '$$1 !~ /^\#/ && NF { print $$1 }' \
 	$(TOP_CLIP_LIST)))
 TOP_AVERAGE_TESTS := $(addprefix top_average_,$(TOP_AVERAGE_CLIPS))
 $(foreach clip,$(TOP_AVERAGE_CLIPS),$(eval top_average_$(clip)_ARGS := --test run --clip $(clip) \
 	--ctus '*:0,*:1' $(TOP_TARGET_MODES) --target average --target-limit $(TOP_AVERAGE_LIMIT)))
 TOP_TESTS += $(TOP_AVERAGE_TESTS)
+
+# Planted motion on whole pictures shifted by one vector each. One draw of 16 vectors is shared
+# out four pairs a clip, as clip:first pair, and every pair pushes one CTU.
+TOP_PLANTED_LIMIT := 95
+TOP_PLANTED_RUNS := noise10:0 grain10:4 mpan10:8 octave10:12
+TOP_PLANTED_MODES := --size 256x176 --cap 240 --sizes 0x3 --lambda 0 --shift-draw 16 \
+	--shift-seed 1 --target planted --target-limit $(TOP_PLANTED_LIMIT)
+top_planted_run = $(word $(2),$(subst :, ,$(1)))
+TOP_PLANTED_TESTS := $(foreach run,$(TOP_PLANTED_RUNS),top_planted_$(call top_planted_run,$(run),1))
+$(foreach run,$(TOP_PLANTED_RUNS),$(eval top_planted_$(call top_planted_run,$(run),1)_ARGS := \
+	--test run --clip $(call top_planted_run,$(run),1) --ctus inside --shift 4 \
+	--shift-first $(call top_planted_run,$(run),2) $(TOP_PLANTED_MODES)))
+TOP_TESTS += $(TOP_PLANTED_TESTS)
 
 $(foreach test,$(TOP_TESTS),$(eval $(test)_ARGS += --name $(test) \
 	--seed $$(or $$($(test)_SEED),1) --clip-dir $(BUILD)/clips))
@@ -152,7 +165,14 @@ test-top_target_average: $(addprefix test-,$(TOP_AVERAGE_TESTS)) | test-start
 	@$(call run_test,top_target_average,awk -v limit=$(TOP_AVERAGE_LIMIT) -v name=top_target_average \
 		-f dv/tests/average.awk $(foreach test,$(TOP_AVERAGE_TESTS),$(BUILD)/tests/$(test)/log))
 
-# whole frames of every clip, outside CI
+TEST_TARGETS += test-top_target_planted
+.PHONY: test-top_target_planted
+test-top_target_planted: $(addprefix test-,$(TOP_PLANTED_TESTS)) | test-start
+	@$(call run_test,top_target_planted,awk -v limit=$(TOP_PLANTED_LIMIT) -v name=top_target_planted \
+		-f dv/tests/planted.awk $(foreach test,$(TOP_PLANTED_TESTS),$(BUILD)/tests/$(test)/log))
+
+# whole frames of every clip, outside CI, and a draw of 64 planted vectors on every planted clip
+TOP_PLANTED_LONG_CLIPS := $(foreach run,$(TOP_PLANTED_RUNS),$(call top_planted_run,$(run),1))
 TOP_LONG_RESULTS := $(BUILD)/results-long.txt
 TOP_LONG_RUNS := \
 	"pan10 --ctus all --cap 240 --satd" \
@@ -171,14 +191,16 @@ TOP_LONG_RUNS := \
 	"noise10 --cur-frame 0 --ctus all --cap 240 --nostop --res-ready 100 --res-stall 0" \
 	"tex10 --size 1024x128 --ctus all $(TOP_TARGET_MODES) --nostop --target worst_case \
 		--target-limit 3900" \
-	"tex10 --ctus all --plant --cap 240 --sizes 0x3 --lambda 0 --target planted \
+	"tex10 --ctus all --plant --cap 240 --sizes 0x3 --lambda 0 --target planted_blocks \
 		--target-limit 95" \
-	"edge64 --ctus all --plant --cap 240 --sizes 0x3 --lambda 0 --target planted \
+	"edge64 --ctus all --plant --cap 240 --sizes 0x3 --lambda 0 --target planted_blocks \
 		--target-limit 95" \
 	"tex10 --ctus 0-15:2 --cap 16 --target traffic --target-limit 6" \
 	"tex10 --size 328x112 --depth 8 --ctus edges --cap 24 --walk 3" \
 	$(foreach clip,$(TOP_AVERAGE_CLIPS),"$(clip) --ctus all $(TOP_TARGET_MODES) --target average \
-		--target-limit $(TOP_AVERAGE_LIMIT) --name top_long_average_$(clip)")
+		--target-limit $(TOP_AVERAGE_LIMIT) --name top_long_average_$(clip)") \
+	$(foreach clip,$(TOP_PLANTED_LONG_CLIPS),"$(clip) --ctus inside --shift 64 --shift-first 0 \
+		$(TOP_PLANTED_MODES) --shift-draw 64 --shift-seed 2 --name top_long_planted_$(clip)")
 
 # Average on 7680-wide rows of 120 CTUs, outside CI. Every row of every clip is a make target of
 # its own, so make -j runs them side by side. A failed run is recorded and does not stop make,
@@ -258,6 +280,12 @@ test-long: $(TOP_MODEL) $(TOP_CLIPS) test-top_long_target_average_8k
 		> $$log 2>&1; then result=PASS; else result=FAIL; fi; \
 	grep '^target' $$log || true; \
 	echo "$$result top_long_average" | tee -a $(TOP_LONG_RESULTS); \
+	log=$(BUILD)/tests-long/top_long_planted.log; \
+	if awk -v limit=$(TOP_PLANTED_LIMIT) -v name=top_long_planted -f dv/tests/planted.awk \
+		$(foreach clip,$(TOP_PLANTED_LONG_CLIPS),$(BUILD)/tests-long/top_long_planted_$(clip).log) \
+		> $$log 2>&1; then result=PASS; else result=FAIL; fi; \
+	grep '^clip\|^target' $$log || true; \
+	echo "$$result top_long_planted" | tee -a $(TOP_LONG_RESULTS); \
 	cat $(addprefix $(BUILD)/tests-long/,$(addsuffix .result,$(TOP_8K_AVERAGE_TESTS) \
 		top_long_target_average_8k)) | tee -a $(TOP_LONG_RESULTS); \
 	passed=$$(grep -c '^PASS ' $(TOP_LONG_RESULTS) || true); \
