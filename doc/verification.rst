@@ -197,7 +197,8 @@ Option                              Meaning
 ==================================  ==========================================================
 ``--test``                          ``run``, ``regs_reset``, ``regs_access``,
                                     ``irq_counters``, ``queue_full``, ``shadow``,
-                                    ``quiesce``, ``reset_traffic`` or ``op_points``
+                                    ``quiesce``, ``reset_traffic``, ``op_points`` or
+                                    ``push_pop``
 ``--name``                          name printed with the result
 ``--seed``                          seed of every random stream and of the start values
 ``--clip``                          clip name
@@ -225,7 +226,8 @@ Option                              Meaning
 ``--res-ready``                     percentage of cycles with ``res_ready`` high
 ``--res-stall``                     long ``res_ready`` stalls per thousand cycles
 ``--error``                         ``ref:STRIPE`` or ``cur:STRIPE:ROW``, optionally followed
-                                    by ``one`` for a single beat and ``decerr`` for DECERR
+                                    by ``one`` for a single beat and ``decerr`` for DECERR.
+                                    ``ref/N`` and ``cur/N`` name picture ``N``
 ``--check-passes``                  checks the model's pass count of every PU against its bound
 ``--cycles-per-ctu-limit``          fails when the cycles between last beats exceed the limit
 ``--print-cycles``                  prints the cycles between the last beats of every CTU
@@ -403,8 +405,15 @@ top_reset_traffic             reset with bursts outstanding and reset inside a s
                               CTU, an APB access in the first cycle after each, then a
                               clean run next to the last window held
 top_invalid_middle            invalid descriptors of every rule between valid ones           R10, descriptor validation
-top_invalid_row_break         two invalid descriptors between a row's last CTU and the       R10
-                              next row's first
+top_invalid_row_break         row breaks crossed with two invalid descriptors, with valid,   R10, window reload, read errors
+                              invalid, valid, and with picture changes, one with two
+                              invalid descriptors, and reloads of two further pictures
+                              with SLVERR and DECERR, whole and single-beat, in their four
+                              lowest stripes and in the stripes that fall in the slots the
+                              previous CTU leaves free
+top_push_pop                  STOP holds invalid descriptors, some behind a valid one, and   a push in the cycle a descriptor
+                              pushes follow its clear back to back at offsets of 0 to 5      leaves the queue
+                              cycles, QUEUE_FREE exact after each round
 top_exact_pan10_sad           bit-exact, 10 bits, SAD, 48 positions                          conformance
 top_exact_pan8_satd_hq        bit-exact, 8 bits, SATD, half then quarter                     conformance
 top_exact_mpan10_satd         bit-exact, bottom CTU row of 48 rows                           conformance, partial CTUs
@@ -417,6 +426,9 @@ top_edge_partial              right column of 48 and bottom row of 48           
 top_edge_narrow               right column of 16 and bottom row of 48                        partial CTUs
 top_corners                   the four corner CTUs with predictors and zoom pulling out      windows clipped at picture corners
 top_flat_lambda0              flat picture, every candidate ties                             flat content
+top_tie_64                    flat picture at lambda 0 with six size masks that hold 64x64   a 64x64 tie in a whole CTU
+                              and a smaller size, the model ties the 64x64 block with its
+                              split on all six whole CTUs
 top_flat_mvp                  flat picture, lambda and predictor nonzero                     flat content
 top_noise_full10              noise over 0 to 1023, largest lambda, extreme predictor        full-scale 10-bit content
 top_noise_full10_satd         noise over 0 to 1023 with SATD                                 full-scale 10-bit content

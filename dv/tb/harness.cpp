@@ -798,13 +798,21 @@ void Harness::add_error(const std::string& text) {
   while (std::getline(fields, part, ':')) parts.push_back(part);
   if (parts.size() < 2) throw TestFailure("bad error target " + text);
 
-  const bool reference = parts[0].compare(0, 3, "ref") == 0;
-  const bool current = parts[0].compare(0, 3, "cur") == 0;
+  // region, bit depth and picture, as in ref, ref8 or cur10/2
+  std::string name = parts[0];
+  int picture = 0;
+  const size_t slash = name.find('/');
+  if (slash != std::string::npos) {
+    picture = int(number(name.substr(slash + 1)));
+    name.resize(slash);
+  }
+  const bool reference = name.compare(0, 3, "ref") == 0;
+  const bool current = name.compare(0, 3, "cur") == 0;
   if (!reference && !current) throw TestFailure("bad error target " + text);
-  const int bitdepth = parts[0].size() > 3
-                           ? int(number(parts[0].substr(3)))
+  const int bitdepth = name.size() > 3
+                           ? int(number(name.substr(3)))
                            : (options_.bitdepth ? options_.bitdepth : clip_.bitdepth);
-  const PictureSet& set = pictures(bitdepth);
+  const PictureSet& set = pictures(bitdepth, picture);
   const AxiRegion* region = memory_.region(reference ? set.ref_region : set.cur_region);
 
   AxiErrorTarget target;

@@ -19,6 +19,7 @@ const std::map<std::string, void (*)(Harness&)> kTests = {
     {"quiesce", test_quiesce},
     {"reset_traffic", test_reset_traffic},
     {"op_points", test_op_points},
+    {"push_pop", test_push_pop},
 };
 
 long long number(const std::string& key, const std::string& text) {

@@ -322,6 +322,39 @@ void test_quiesce(Harness& h) {
   wait_quiesced(h);
 }
 
+// Held descriptors leave the queue in a run once STOP clears, and pushes follow back to back
+// from zero to five cycles after the clear, so some complete in a cycle with a pop. Invalid
+// descriptors take no fetch and leave at the queue's own pace, and half the rounds lead with a
+// valid CTU.
+void test_push_pop(Harness& h) {
+  if (h.options().apb_gap != 0) throw TestFailure("push_pop needs --apb-gap 0");
+  DescriptorSpec valid = h.default_spec(0, 0);
+  valid.tag = 0x5A5A;
+  DescriptorSpec invalid = valid;
+  invalid.cap = 0;
+
+  for (int round = 0; round < 12; ++round) {
+    h.write(reg::kCtrl, reg::kStop);
+    if (round >= 6) h.push(valid, PushMode::kNoWait);
+    for (int k = 0; k < 4; ++k) h.push(invalid, PushMode::kNoWait);
+    h.write(reg::kCtrl, 0);
+    h.run(uint64_t(round % 6));
+    for (int k = 0; k < 6; ++k) h.push(invalid);
+
+    // free entries exact once the queue is held again
+    h.write(reg::kCtrl, reg::kStop);
+    h.wait_status(reg::kIdle, reg::kIdle);
+    const uint32_t status = h.status();
+    const int remaining = h.pushed() - h.results();
+    h.check(queue_free(status) == uint32_t(reg::kQueueDepth - remaining) &&
+                bool(status & reg::kQueueEmpty) == (remaining == 0),
+            "round " + std::to_string(round) + ": STATUS " + hex(status) + " with " +
+                std::to_string(remaining) + " descriptors held");
+    h.write(reg::kCtrl, 0);
+    wait_quiesced(h);
+  }
+}
+
 void test_reset_traffic(Harness& h) {
   const int columns = (h.pictures(h.default_spec(0, 0).bitdepth).width + 63) / 64;
 

@@ -11,3 +11,4 @@ void test_shadow(Harness& h);
 void test_quiesce(Harness& h);
 void test_reset_traffic(Harness& h);
 void test_op_points(Harness& h);
+void test_push_pop(Harness& h);

@@ -32,7 +32,10 @@ top_reset_traffic_ARGS := --test reset_traffic --clip mpan10 --cap 24
 top_reset_traffic_SEED := 3
 top_invalid_middle_ARGS := --test run --clip pan10 --cap 24 --case $(TOP_CASES)/invalid_middle.ctus
 top_invalid_row_break_ARGS := --test run --clip pan10 --cap 24 \
-	--case $(TOP_CASES)/invalid_row_break.ctus
+	--case $(TOP_CASES)/invalid_row_break.ctus --error ref/1:1 --error ref/1:2:one \
+	--error ref/1:3:decerr --error ref/1:7:one:decerr --error ref/1:8 --error ref/2:3 \
+	--error ref/2:4:one --error ref/2:10:decerr --error ref/2:11:one
+top_push_pop_ARGS := --test push_pop --clip pan10 --cap 1 --sizes 0x3 --apb-gap 0
 
 # bit-exact against the model
 top_exact_pan10_sad_ARGS := --test run --clip pan10 --ctus 0-3:1 --cap 48 --mvp 8,-4
@@ -51,6 +54,8 @@ top_edge_partial_ARGS := --test run --clip mpan10 --size 304x176 --ctus 4:0-1,2-
 top_edge_narrow_ARGS := --test run --clip pan10 --size 208x112 --ctus 3:0,0-3:1 --cap 32 --satd
 top_corners_ARGS := --test run --clip zoom10 --cap 48 --case $(TOP_CASES)/corners.ctus
 top_flat_lambda0_ARGS := --test run --clip flat10 --ctus 0-2:0 --cap 64 --lambda 0
+top_tie_64_ARGS := --test run --clip flat10 --case $(TOP_CASES)/tie_64.ctus --cap 16 --lambda 0 \
+	--require-tie64 6
 top_flat_mvp_ARGS := --test run --clip flat8 --ctus 0-2:1 --cap 64 --lambda 0x40000 \
 	--mvp 13,-7 --satd
 top_noise_full10_ARGS := --test run --clip noise10 --ctus 1-3:1 --cap 48 --lambda 0xFFFFFF \
@@ -119,10 +124,10 @@ top_target_traffic_ARGS := --test run --clip tex10 --size 448x320 --ctus 0-6:2 -
 	--target traffic --target-limit 6
 
 TOP_TESTS := top_regs_reset top_regs_access top_irq_counters top_queue_full top_shadow \
-	top_quiesce top_reset_traffic top_invalid_middle top_invalid_row_break \
+	top_quiesce top_reset_traffic top_invalid_middle top_invalid_row_break top_push_pop \
 	top_exact_pan10_sad top_exact_pan8_satd_hq top_exact_mpan10_satd top_exact_mpan8_sad_hq \
 	top_exact_mandel10_satd_hq top_exact_mandel8_sad top_mode_change top_random_modes \
-	top_edge_partial top_edge_narrow top_corners top_flat_lambda0 top_flat_mvp \
+	top_edge_partial top_edge_narrow top_corners top_flat_lambda0 top_tie_64 top_flat_mvp \
 	top_noise_full10 top_noise_full10_satd top_backpressure top_slow_memory top_tiny_picture \
 	top_strip_row top_strip_column top_tight_pitch top_read_errors top_read_errors_decerr \
 	top_r2_runs top_r3_fme_race top_r4_edge_walk top_r4_edge_near top_r11_nostop \
