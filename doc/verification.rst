@@ -331,6 +331,26 @@ columns or rows from beyond the picture edge is drawn again.
 modes and holds it to the same 95%. It is a stress case, harder than the
 requirement's whole-picture shift, and not the target's measurement.
 
+The figures below were measured by ``make test`` (``top_planted_CLIP`` and
+``top_target_planted``). The design matched the model on every CTU, so the
+model alone gives the same figures.
+
+==========  =========  =====================  ==========================
+Clip        Pairs      Vectors                16x16 PUs exact
+==========  =========  =====================  ==========================
+noise10     0 to 3     draw of 16, seed 1     1 of 64 (1.6%)
+grain10     4 to 7     draw of 16, seed 1     3 of 64 (4.7%)
+mpan10      8 to 11    draw of 16, seed 1     15 of 64 (23.4%)
+octave10    12 to 15   draw of 16, seed 1     1 of 64 (1.6%)
+all clips                                     20 of 256 (7.8%), none left
+                                              out
+==========  =========  =====================  ==========================
+
+The worst case measured by ``make test`` (``top_target_worst_case``) has
+rows of 2,439 and 2,413 cycles per CTU, and its largest interval is 4,614
+cycles, at the first CTU of row 1, whose reload waits until the previous CTU
+has released its window. Every other interval is 2,073 cycles or less.
+
 The traffic figure counts every beat at the AXI port, reads past a stripe's
 end included, in units of 10^9 bytes. A continuing CTU fetches four stripes
 of 200 rows and its current block, so the bytes per CTU of a whole row do not
@@ -659,5 +679,7 @@ Limits
 
 The targets in ``make test`` are measured on short rows of three to seven
 CTUs, so the pipeline fill and the row-start reloads weigh more than on a
-4320p row of 120 CTUs. Planted motion is measured only with vectors drawn
-uniformly over the whole search range.
+4320p row of 120 CTUs. Planted motion is measured with vectors spread evenly
+over the whole search range, one CTU a picture pair, and not with the
+smaller motion of typical content. The per-block stress case draws its
+vectors uniformly over the same range.
