@@ -252,16 +252,6 @@ module tb #(
     me_win_rd_t [WinBanks-1:0] win_pipe[WinReadLatency-1];
 
     always @(posedge clk) begin
-      for (int bank = 0; bank < WinBanks; bank++) begin
-        if (rst_n && win_rd[bank].valid && !read_allowed(part, int'(win_rd[bank].column))) begin
-          fail($sformatf(
-               "part %0d bank %0d reads column %0d outside every unreleased window",
-               part,
-               bank,
-               win_rd[bank].column
-               ));
-        end
-      end
       win_pipe[0] <= win_rd;
       for (int stage = 1; stage < WinReadLatency - 1; stage++) win_pipe[stage] <= win_pipe[stage-1];
       for (int bank = 0; bank < WinBanks; bank++) begin
@@ -439,9 +429,9 @@ module tb #(
 
     always @(posedge clk) begin
       if (rst_n) begin
-        if (u_engine.dispatch_fire) passes[u_engine.dispatch_context] = 0;
+        if (u_engine.dispatch_fire) passes[u_engine.dispatch_context] <= 0;
         if (u_engine.issue_ctl_pass_valid) begin
-          passes[u_engine.issue_ctl_pass_context]++;
+          passes[u_engine.issue_ctl_pass_context] <= passes[u_engine.issue_ctl_pass_context] + 1;
           if (int'(u_engine.issue_ctl_pass_context) != last_pass_context) alternating_passes++;
           last_pass_context = int'(u_engine.issue_ctl_pass_context);
           recent_contexts.push_back(int'(u_engine.issue_ctl_pass_context));
@@ -466,8 +456,19 @@ module tb #(
       end
     end
 
-    // release and done in ctu order
+    // reads, then release and done in ctu order
     always @(posedge clk) begin
+      for (int bank = 0; bank < WinBanks; bank++) begin
+        if (rst_n && win_rd[bank].valid && !read_allowed(part, int'(win_rd[bank].column))) begin
+          fail($sformatf(
+               "part %0d bank %0d reads column %0d outside every unreleased window",
+               part,
+               bank,
+               win_rd[bank].column
+               ));
+        end
+      end
+
       if (rst_n && release_valid) begin
         automatic int k = released_count[part];
         if (k >= ctu_count || release_slot != 1'(k % 2)) begin
@@ -582,14 +583,17 @@ module tb #(
     end
   endtask
 
-  task automatic wait_parts(ref int counts[Parts], input int target, input string what);
+  task automatic wait_parts(bit done, int target);
     longint limit = cycle + Timeout;
+    string  what = done ? "done" : "release";
     forever begin
       bit reached;
       reached = 1'b1;
-      for (int part = 0; part < Parts; part++) reached &= counts[part] >= target;
+      for (int part = 0; part < Parts; part++) begin
+        reached &= (done ? done_count[part] : released_count[part]) >= target;
+      end
       if (reached) break;
-      @(posedge clk);
+      @(negedge clk);
       if (cycle > limit) $fatal(1, "timeout waiting for %s of ctu %0d", what, target - 1);
     end
   endtask
@@ -648,14 +652,17 @@ module tb #(
     if (ctu_count > 1) fill_current(1);
   endtask
 
+  // Stimulus is driven on the falling edge with blocking assignments. Verilator 5.052 commits
+  // the nonblocking assignments of a task with a timing control in source order, and so lost
+  // the second of two back-to-back starts.
   task automatic start_ctu(int k);
     slot_ctu[k%2] = k;
     ctu_started[k] = 1'b1;
-    ctu_start_cycle[k] = cycle + 1;
-    start_valid <= 1'b1;
-    start_job   <= ctu_job[k];
-    @(posedge clk);
-    start_valid <= 1'b0;
+    ctu_start_cycle[k] = cycle;
+    start_valid = 1'b1;
+    start_job = ctu_job[k];
+    @(negedge clk);
+    start_valid = 1'b0;
   endtask
 
   task automatic run_scenario(int kind, int seed, int first_delay = 1);
@@ -664,15 +671,15 @@ module tb #(
     for (int k = 0; k < ctu_count; k++) begin
       if (k >= 2) begin
         // the four new stripes overwrite those of ctu k - 2 once both engines released it
-        wait_parts(released_count, k - 1, "release");
+        wait_parts(1'b0, k - 1);
         fill_stripes(k, ctu_x[k] * 4 + 5, 4);
-        wait_parts(done_count, k - 1, "done");
+        wait_parts(1'b1, k - 1);
         fill_current(k);
       end
-      repeat (k == 0 ? first_delay : $urandom_range(0, 60)) @(posedge clk);
+      repeat (k == 0 ? first_delay : $urandom_range(0, 60)) @(negedge clk);
       start_ctu(k);
     end
-    wait_parts(done_count, ctu_count, "done");
+    wait_parts(1'b1, ctu_count);
     for (int k = 0; k < ctu_count; k++) begin
       for (int part = 0; part < Parts; part++) begin
         if (job_mask[part][k] != part_mask(ctu_map[k], part)) begin
@@ -696,15 +703,13 @@ module tb #(
   task automatic run_reset(int seed);
     logic active;
     load_scenario(KindReset, seed);
-    repeat (2) @(posedge clk);
+    repeat (2) @(negedge clk);
     start_ctu(0);
     if (ctu_count > 1) start_ctu(1);
-    repeat ($urandom_range(20, 1500)) @(posedge clk);
-    @(negedge clk);
+    repeat ($urandom_range(20, 1500)) @(negedge clk);
     rst_n = 1'b0;
-    repeat (3) @(posedge clk);
-    rst_n <= 1'b1;
-    @(posedge clk);
+    repeat (3) @(negedge clk);
+    rst_n  = 1'b1;
     active = |parts_active;
     if (active) fail("engine active after reset");
     scenarios++;
@@ -756,9 +761,9 @@ module tb #(
     if (!$value$plusargs("seed=%d", seed)) seed = int'($urandom_range(1, 100_000));
     $display("scenario seed %0d", seed);
     start_job = '0;
-    repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
-    repeat (2) @(posedge clk);
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
 
     for (int entry = 0; entry < plan.size(); entry++) begin
       automatic int errors_before = errors;
