@@ -340,7 +340,10 @@ row of every candidate per cycle from its own replica of the window. Tree
 ``w mod 16 = b``. In cycle ``t`` of a pass bank ``b`` serves candidate
 ``k = (b - t) mod 16``, which reads its row ``(t - d_k) mod N`` with
 ``d_k = (w_k - k) mod 16`` and ``w_k`` its top window row, so every bank is
-read once per cycle wherever the candidates lie. The centre pass gives its
+read once per cycle wherever the candidates lie. Candidate ``k`` takes its
+current row ``d_k`` rows behind the incoming one, from a line that holds at
+least the 15 rows before it (7 for 8x8). Because ``d_k`` is below 16 (below 8
+for 8x8), no read falls outside the line. The centre pass gives its
 candidate ``k = w_k mod 16``. An 8x8 engine has two copies of eight banks,
 each holding the rows with ``w mod 8 = b``, and each copy serves one group
 of eight candidates by the same rule taken mod 8, so a pass is 8 cycles.

@@ -31,7 +31,12 @@ module alt_me_tz_compare
   logic [PassCandidates-1:0] improves_q;
   logic hit_q[2:3];
 
-  assign best = ctl_cmp_best[sad_cmp_context];
+  // context number as an array index, constant for one context so that no read leaves an array
+  function automatic logic [ContextWidth-1:0] context_entry(input logic [ContextWidth-1:0] value);
+    return Contexts < 2 || int'(value) >= int'(Contexts) ? '0 : value;
+  endfunction
+
+  assign best = ctl_cmp_best[context_entry(sad_cmp_context)];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

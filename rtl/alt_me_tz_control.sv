@@ -64,6 +64,13 @@ module alt_me_tz_control
   // decision
   logic dec_valid;
   logic [ContextWidth-1:0] dec_context;
+  logic [CapWidth-1:0] dec_cap;
+  logic dec_nostop;
+  logic dec_centre_pass;
+  logic [ExpansionWidth-1:0] dec_expansion;
+  logic [CapWidth-1:0] dec_charged;
+  logic signed [IntMvWidth-1:0] dec_centre_x;
+  logic signed [IntMvWidth-1:0] dec_centre_y;
   tz_key_t dec_best;
   logic signed [IntMvWidth-1:0] dec_mv_x;
   logic signed [IntMvWidth-1:0] dec_mv_y;
@@ -86,6 +93,8 @@ module alt_me_tz_control
   logic signed [IntMvWidth-1:0] gen_centre_y_q;
   logic [ExpansionWidth-1:0] gen_expansion_q;
   logic [ChargeWidth-1:0] gen_charge_q;
+  logic [WinRowWidth-1:0] gen_row_base;
+  logic [WinColumnWidth-1:0] gen_column_base;
 
   logic gen1_valid_q;
   logic [ContextWidth-1:0] gen1_context_q;
@@ -103,6 +112,11 @@ module alt_me_tz_control
   logic [RateLanes-1:0][RateTagWidth-1:0] rate_tag;
   logic [RateLanes-1:0][RateWidth-1:0] rate_value;
 
+  // context number as an array index, constant for one context so that no read leaves an array
+  function automatic logic [ContextWidth-1:0] context_entry(input logic [ContextWidth-1:0] value);
+    return Contexts < 2 || int'(value) >= int'(Contexts) ? '0 : value;
+  endfunction
+
   function automatic logic [NormWidth-1:0] magnitude(input logic signed [WideMvWidth-1:0] value);
     return NormWidth'(value < 0 ? -value : value);
   endfunction
@@ -110,21 +124,28 @@ module alt_me_tz_control
   // decision on the winner of a pass
   assign dec_valid = cmp_ctl_valid;
   assign dec_context = cmp_ctl_context;
-  assign dec_best = cmp_ctl_hit ? cmp_ctl_winner : best_q[dec_context];
+  assign dec_cap = pu_q[context_entry(dec_context)].cap;
+  assign dec_nostop = pu_q[context_entry(dec_context)].nostop;
+  assign dec_centre_pass = centre_pass_q[context_entry(dec_context)];
+  assign dec_expansion = expansion_q[context_entry(dec_context)];
+  assign dec_charged = charged_q[context_entry(dec_context)];
+  assign dec_centre_x = centre_x_q[context_entry(dec_context)];
+  assign dec_centre_y = centre_y_q[context_entry(dec_context)];
+  assign dec_best = cmp_ctl_hit ? cmp_ctl_winner : best_q[context_entry(dec_context)];
   assign dec_mv_x = dec_best.mv_x_biased ^ MvBias;
   assign dec_mv_y = dec_best.mv_y_biased ^ MvBias;
-  assign dec_misses = cmp_ctl_hit ? 2'd0 : misses_q[dec_context] + 2'd1;
-  assign dec_cap_reached = charged_q[dec_context] == pu_q[dec_context].cap;
-  assign dec_moved = dec_mv_x != centre_x_q[dec_context] || dec_mv_y != centre_y_q[dec_context];
-  assign dec_last_expansion = expansion_q[dec_context] == ExpansionWidth'(LastExpansion);
-  assign dec_stop_rules = !pu_q[dec_context].nostop;
+  assign dec_misses = cmp_ctl_hit ? 2'd0 : misses_q[context_entry(dec_context)] + 2'd1;
+  assign dec_cap_reached = dec_charged == dec_cap;
+  assign dec_moved = dec_mv_x != dec_centre_x || dec_mv_y != dec_centre_y;
+  assign dec_last_expansion = dec_expansion == ExpansionWidth'(LastExpansion);
+  assign dec_stop_rules = !dec_nostop;
   assign dec_iteration_end = dec_cap_reached || dec_last_expansion ||
       (dec_stop_rules && dec_misses == 2'(MissLimit));
-  assign dec_continue = !centre_pass_q[dec_context] && !dec_iteration_end;
-  assign dec_restart = !dec_cap_reached && (centre_pass_q[dec_context] ||
+  assign dec_continue = !dec_centre_pass && !dec_iteration_end;
+  assign dec_restart = !dec_cap_reached && (dec_centre_pass ||
       (dec_iteration_end && (!dec_stop_rules || dec_moved)));
   assign dec_next = dec_continue || dec_restart;
-  assign dec_left = pu_q[dec_context].cap - charged_q[dec_context];
+  assign dec_left = dec_cap - dec_charged;
   assign dec_charge = dec_left >= CapWidth'(PassCandidates) ? ChargeWidth'(PassCandidates) :
       ChargeWidth'(dec_left);
 
@@ -139,14 +160,17 @@ module alt_me_tz_control
   always_ff @(posedge clk) begin
     if (dec_valid && dec_next) begin
       gen_context_q <= dec_context;
-      gen_centre_x_q <= dec_restart ? dec_mv_x : centre_x_q[dec_context];
-      gen_centre_y_q <= dec_restart ? dec_mv_y : centre_y_q[dec_context];
-      gen_expansion_q <= dec_restart ? '0 : expansion_q[dec_context] + 1'b1;
+      gen_centre_x_q <= dec_restart ? dec_mv_x : dec_centre_x;
+      gen_centre_y_q <= dec_restart ? dec_mv_y : dec_centre_y;
+      gen_expansion_q <= dec_restart ? '0 : dec_expansion + 1'b1;
       gen_charge_q <= dec_charge;
     end
   end
 
   // points, range and addresses
+  assign gen_row_base = row_base_q[context_entry(gen_context_q)];
+  assign gen_column_base = column_base_q[context_entry(gen_context_q)];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gen1_valid_q <= 1'b0;
@@ -173,8 +197,7 @@ module alt_me_tz_control
     assign in_range = mv_x >= -RangeLimit && mv_x <= RangeLimit &&
         mv_y >= -RangeLimit && mv_y <= RangeLimit;
     assign charged = ChargeWidth'(point) < gen_charge_q;
-    assign column_sum = WrapWidth'(signed'({1'b0, column_base_q[gen_context_q]})) +
-        WrapWidth'(mv_x);
+    assign column_sum = WrapWidth'(signed'({1'b0, gen_column_base})) + WrapWidth'(mv_x);
 
     always_ff @(posedge clk) begin
       if (gen_valid_q) begin
@@ -182,7 +205,7 @@ module alt_me_tz_control
         gen1_mv_x_q[point] <= IntMvWidth'(mv_x);
         gen1_mv_y_q[point] <= IntMvWidth'(mv_y);
         gen1_norm_q[point] <= magnitude(mv_x) + magnitude(mv_y);
-        gen1_row_q[point] <= row_base_q[gen_context_q] + WinRowWidth'(mv_y);
+        gen1_row_q[point] <= gen_row_base + WinRowWidth'(mv_y);
         gen1_column_sum_q[point] <= column_sum;
       end
     end
@@ -216,11 +239,11 @@ module alt_me_tz_control
         .rst_n          (rst_n),
         .ctl_rate_valid (issue_ctl_rate_valid),
         .ctl_rate_tag   ({issue_ctl_rate_context, point}),
-        .ctl_rate_lambda(pu_q[issue_ctl_rate_context].lambda),
-        .ctl_rate_mvp_x (pu_q[issue_ctl_rate_context].mvp_x),
-        .ctl_rate_mvp_y (pu_q[issue_ctl_rate_context].mvp_y),
-        .ctl_rate_mv_x  (ctl_eng_cand[issue_ctl_rate_context][point].mv_x),
-        .ctl_rate_mv_y  (ctl_eng_cand[issue_ctl_rate_context][point].mv_y),
+        .ctl_rate_lambda(pu_q[context_entry(issue_ctl_rate_context)].lambda),
+        .ctl_rate_mvp_x (pu_q[context_entry(issue_ctl_rate_context)].mvp_x),
+        .ctl_rate_mvp_y (pu_q[context_entry(issue_ctl_rate_context)].mvp_y),
+        .ctl_rate_mv_x  (ctl_eng_cand[context_entry(issue_ctl_rate_context)][point].mv_x),
+        .ctl_rate_mv_y  (ctl_eng_cand[context_entry(issue_ctl_rate_context)][point].mv_y),
         .rate_ctl_valid (rate_valid[lane]),
         .rate_ctl_tag   (rate_tag[lane]),
         .rate_ctl_rate  (rate_value[lane])

@@ -58,6 +58,15 @@ module alt_me_tz_engine
     return (((index >> 1) & 1) | ((index >> 2) & 2) | ((index >> 3) & 4)) * (N / 8);
   endfunction
 
+  // context number as an array index, constant for one context so that no read leaves an array
+  function automatic logic [ContextWidth-1:0] context_entry(input logic [ContextWidth-1:0] value);
+    return Contexts < 2 || int'(value) >= int'(Contexts) ? '0 : value;
+  endfunction
+
+  function automatic logic [PuSelectWidth-1:0] pu_entry(input logic [PuSelectWidth-1:0] value);
+    return PartPus < 2 || int'(value) >= int'(PartPus) ? '0 : value;
+  endfunction
+
   // ctu slots
   me_ctu_job_t ctu_job_q[2];
   logic [1:0] ctu_outstanding_q;
@@ -183,7 +192,7 @@ module alt_me_tz_engine
         ctu_copies_left_q[slot] <= start_count;
         ctu_results_left_q[slot] <= start_count;
       end else begin
-        if (dispatch) ctu_remaining_q[slot][dispatch_index] <= 1'b0;
+        if (dispatch) ctu_remaining_q[slot][pu_entry(dispatch_index)] <= 1'b0;
         if (copied) ctu_copies_left_q[slot] <= ctu_copies_left_q[slot] - 1'b1;
         if (resulted) ctu_results_left_q[slot] <= ctu_results_left_q[slot] - 1'b1;
         if (release_fire && release_slot == 1'(slot)) ctu_released_q[slot] <= 1'b1;
@@ -250,9 +259,9 @@ module alt_me_tz_engine
 
   assign dispatch_pu = '{
           slot: dispatch_slot,
-          pu_index: part_index[dispatch_index],
-          pu_x8: part_x8[dispatch_index],
-          pu_y8: part_y8[dispatch_index],
+          pu_index: part_index[pu_entry(dispatch_index)],
+          pu_x8: part_x8[pu_entry(dispatch_index)],
+          pu_y8: part_y8[pu_entry(dispatch_index)],
           win_base_slot: ctu_job_q[dispatch_slot].win_base_slot,
           cap: ctu_job_q[dispatch_slot].mode.cap,
           nostop: ctu_job_q[dispatch_slot].mode.nostop,
@@ -268,20 +277,20 @@ module alt_me_tz_engine
   assign eng_fme_job_valid = issue_ctl_copy_valid;
 
   assign eng_fme_job = '{
-          slot: ctl_eng_pu[issue_ctl_copy_context].slot,
-          pu_index: ctl_eng_pu[issue_ctl_copy_context].pu_index,
-          pu_x8: ctl_eng_pu[issue_ctl_copy_context].pu_x8,
-          pu_y8: ctl_eng_pu[issue_ctl_copy_context].pu_y8,
-          mv_x: ctl_cmp_best[issue_ctl_copy_context].mv_x_biased ^ MvBias,
-          mv_y: ctl_cmp_best[issue_ctl_copy_context].mv_y_biased ^ MvBias,
-          evaluated: ctl_eng_evaluated[issue_ctl_copy_context],
-          charged: ctl_eng_charged[issue_ctl_copy_context],
-          lambda: ctl_eng_pu[issue_ctl_copy_context].lambda,
-          mvp_x: ctl_eng_pu[issue_ctl_copy_context].mvp_x,
-          mvp_y: ctl_eng_pu[issue_ctl_copy_context].mvp_y,
-          bitdepth10: ctl_eng_pu[issue_ctl_copy_context].bitdepth10,
-          fme_satd: ctl_eng_pu[issue_ctl_copy_context].fme_satd,
-          fme_half_quarter: ctl_eng_pu[issue_ctl_copy_context].fme_half_quarter
+          slot: ctl_eng_pu[context_entry(issue_ctl_copy_context)].slot,
+          pu_index: ctl_eng_pu[context_entry(issue_ctl_copy_context)].pu_index,
+          pu_x8: ctl_eng_pu[context_entry(issue_ctl_copy_context)].pu_x8,
+          pu_y8: ctl_eng_pu[context_entry(issue_ctl_copy_context)].pu_y8,
+          mv_x: ctl_cmp_best[context_entry(issue_ctl_copy_context)].mv_x_biased ^ MvBias,
+          mv_y: ctl_cmp_best[context_entry(issue_ctl_copy_context)].mv_y_biased ^ MvBias,
+          evaluated: ctl_eng_evaluated[context_entry(issue_ctl_copy_context)],
+          charged: ctl_eng_charged[context_entry(issue_ctl_copy_context)],
+          lambda: ctl_eng_pu[context_entry(issue_ctl_copy_context)].lambda,
+          mvp_x: ctl_eng_pu[context_entry(issue_ctl_copy_context)].mvp_x,
+          mvp_y: ctl_eng_pu[context_entry(issue_ctl_copy_context)].mvp_y,
+          bitdepth10: ctl_eng_pu[context_entry(issue_ctl_copy_context)].bitdepth10,
+          fme_satd: ctl_eng_pu[context_entry(issue_ctl_copy_context)].fme_satd,
+          fme_half_quarter: ctl_eng_pu[context_entry(issue_ctl_copy_context)].fme_half_quarter
       };
 
   alt_me_tz_issue #(

@@ -63,6 +63,10 @@ module alt_me_tz_issue
   logic [ContextWidth-1:0] copy_context;
   logic pass_found;
   logic [ContextWidth-1:0] pass_context;
+  tz_cand_t [PassCandidates-1:0] pass_cand;
+  logic pass_centre;
+  logic [WinRowWidth-1:0] copy_row;
+  logic [WinColumnWidth-1:0] copy_column;
   logic copy_go;
   logic pass_go;
   logic issue_pass;
@@ -94,6 +98,11 @@ module alt_me_tz_issue
   copy_info_t copy_info_data;
   logic copy_done;
 
+  // context number as an array index, constant for one context so that no read leaves an array
+  function automatic logic [ContextWidth-1:0] context_entry(input logic [ContextWidth-1:0] value);
+    return Contexts < 2 || int'(value) >= int'(Contexts) ? '0 : value;
+  endfunction
+
   // issue, a refinement block copy goes ahead of the next pass
   assign issue_last = (issue_kind_q == IssuePass && issue_count_q == CycleWidth'(N - 1)) ||
       (issue_kind_q == IssueCopy && issue_count_q == CycleWidth'(CopyBeats - 1));
@@ -119,12 +128,17 @@ module alt_me_tz_issue
       if (candidate >= (ContextWidth + 1)'(Contexts)) begin
         candidate = candidate - (ContextWidth + 1)'(Contexts);
       end
-      if (!pass_found && ctl_eng_ready[ContextWidth'(candidate)]) begin
+      if (!pass_found && ctl_eng_ready[context_entry(ContextWidth'(candidate))]) begin
         pass_found   = 1'b1;
         pass_context = ContextWidth'(candidate);
       end
     end
   end
+
+  assign pass_cand = ctl_eng_cand[context_entry(pass_context)];
+  assign pass_centre = ctl_eng_centre_pass[context_entry(pass_context)];
+  assign copy_row = ctl_eng_copy_row[context_entry(copy_context)];
+  assign copy_column = ctl_eng_copy_column[context_entry(copy_context)];
 
   assign issue_pass = issue_kind_q == IssuePass;
   assign issue_first = issue_count_q == '0;
@@ -169,7 +183,7 @@ module alt_me_tz_issue
       issue_count_q <= '0;
       issue_context_q <= pass_context;
       issue_previous_q <= pass_context;
-      issue_feed_q <= FeedEveryPass || ctl_eng_centre_pass[pass_context];
+      issue_feed_q <= FeedEveryPass || pass_centre;
     end else if (issue_last) begin
       issue_kind_q <= IssueIdle;
     end else if (issue_kind_q != IssueIdle) begin
@@ -179,8 +193,8 @@ module alt_me_tz_issue
 
   always_ff @(posedge clk) begin
     if (copy_go) begin
-      copy_rotate_q <= ctl_eng_copy_row[copy_context][PointWidth-1:0];
-      copy_slot_q   <= ctl_eng_pu[copy_context].slot;
+      copy_rotate_q <= copy_row[PointWidth-1:0];
+      copy_slot_q   <= ctl_eng_pu[context_entry(copy_context)].slot;
     end
   end
 
@@ -201,20 +215,20 @@ module alt_me_tz_issue
     logic [BeatWidth+PointWidth:0] beat_row;
 
     assign pass_entry = '{
-            row: ctl_eng_cand[pass_context][bank].row,
-            row_offset: ctl_eng_cand[pass_context][bank].row_offset,
-            column: ctl_eng_cand[pass_context][bank].column,
-            delay: ctl_eng_cand[pass_context][bank].delay
+            row: pass_cand[bank].row,
+            row_offset: pass_cand[bank].row_offset,
+            column: pass_cand[bank].column,
+            delay: pass_cand[bank].delay
         };
 
     // block row (b - top) mod 16 of each beat sits on bank b, for 8x8 pus copy 1 takes the
     // second eight rows
     assign copy_offset = PointWidth'(GroupBase) +
-        ((PointWidth'(bank) - ctl_eng_copy_row[copy_context][PointWidth-1:0]) & RingMask);
+        ((PointWidth'(bank) - copy_row[PointWidth-1:0]) & RingMask);
     assign copy_entry = '{
-            row: ctl_eng_copy_row[copy_context] + WinRowWidth'(copy_offset),
+            row: copy_row + WinRowWidth'(copy_offset),
             row_offset: RowOffsetWidth'(copy_offset),
-            column: ctl_eng_copy_column[copy_context],
+            column: copy_column,
             delay: '0
         };
 
@@ -244,7 +258,7 @@ module alt_me_tz_issue
       end else if (copy_go) begin
         ring_valid_q[bank] <= 1'b1;
       end else if (pass_go) begin
-        ring_valid_q[bank] <= ctl_eng_cand[pass_context][bank].valid;
+        ring_valid_q[bank] <= pass_cand[bank].valid;
       end else if (issue_kind_q == IssuePass && !issue_last) begin
         ring_valid_q[bank] <= ring_valid_q[Previous];
       end else if (issue_kind_q == IssueCopy && !issue_last) begin
@@ -275,7 +289,7 @@ module alt_me_tz_issue
     if (!rst_n) begin
       cur_valid_q <= 1'b0;
     end else if (pass_go) begin
-      cur_valid_q <= FeedEveryPass || ctl_eng_centre_pass[pass_context];
+      cur_valid_q <= FeedEveryPass || pass_centre;
     end else if (!(issue_kind_q == IssuePass && !issue_last)) begin
       cur_valid_q <= 1'b0;
     end
@@ -283,9 +297,9 @@ module alt_me_tz_issue
 
   always_ff @(posedge clk) begin
     if (pass_go) begin
-      cur_half_q <= ctl_eng_pu[pass_context].slot;
-      cur_row_q <= {ctl_eng_pu[pass_context].pu_y8, 3'd0};
-      cur_column8_q <= ctl_eng_pu[pass_context].pu_x8;
+      cur_half_q <= ctl_eng_pu[context_entry(pass_context)].slot;
+      cur_row_q <= {ctl_eng_pu[context_entry(pass_context)].pu_y8, 3'd0};
+      cur_column8_q <= ctl_eng_pu[context_entry(pass_context)].pu_x8;
     end else if (issue_kind_q == IssuePass && !issue_last) begin
       cur_row_q <= cur_row_q + 1'b1;
     end

@@ -35,7 +35,7 @@ module alt_me_tz_sad
   // the line holds rows t-15 to t, and up to 16x16 it rotates the whole pu after the centre pass
   localparam bit WholePu = N <= WinBanks;
   localparam int unsigned LineDepth = WholePu ? N : WinBanks - 1;
-  localparam int unsigned LineIndexWidth = $clog2(LineDepth);
+  localparam int unsigned PeriodWidth = $clog2(Period);
 
   typedef struct packed {
     logic valid;
@@ -54,11 +54,17 @@ module alt_me_tz_sad
   logic [RowWidth-1:0] line_q[Contexts][LineDepth];
   logic [RowWidth-1:0] line_view[LineDepth];
   logic [RowWidth-1:0] line_incoming;
+  logic [RowWidth-1:0] line_select[Period];
   logic [WinBanks-1:0][RowWidth-1:0] current_row_q;
 
   // trees and accumulators
   logic [SumWidth-1:0] tree_sum[WinBanks];
   logic [DistWidth-1:0] accumulator_q[WinBanks];
+
+  // context number as an array index, constant for one context so that no read leaves an array
+  function automatic logic [ContextWidth-1:0] context_entry(input logic [ContextWidth-1:0] value);
+    return Contexts < 2 || int'(value) >= int'(Contexts) ? '0 : value;
+  endfunction
 
   // stage control
   assign info_s0 = '{
@@ -99,7 +105,7 @@ module alt_me_tz_sad
   // line of the context in this row
   always_comb begin
     for (int unsigned depth = 0; depth < LineDepth; depth++) begin
-      line_view[depth] = line_q[info_q[SelectStage].context_index][depth];
+      line_view[depth] = line_q[context_entry(info_q[SelectStage].context_index)][depth];
     end
   end
 
@@ -125,24 +131,24 @@ module alt_me_tz_sad
     end
   end
 
-  // row t - d of the candidate on each bank
+  // row t - d of the candidate on each bank, d below the period, and row t is the incoming one
+  if (LineDepth + 1 < Period) begin : g_line_check
+    $error("alt_me_tz_sad needs a line of at least Period - 1 rows");
+  end
+
+  assign line_select[0] = line_incoming;
+
+  for (genvar delay = 1; delay < Period; delay++) begin : g_line_select
+    assign line_select[delay] = line_view[delay-1];
+  end
+
   for (genvar bank = 0; bank < WinBanks; bank++) begin : g_select
-    logic [PointWidth-1:0] delay;
-    logic [LineIndexWidth-1:0] line_index;
+    logic [PeriodWidth-1:0] delay;
 
-    assign delay = bank_delay_q[SelectStage][bank];
-
-    if (LineIndexWidth < PointWidth) begin : g_index_low
-      assign line_index = delay[LineIndexWidth-1:0] - 1'b1;
-    end else begin : g_index_all
-      assign line_index = delay - 1'b1;
-    end
+    assign delay = bank_delay_q[SelectStage][bank][PeriodWidth-1:0];
 
     always_ff @(posedge clk) begin
-      if (bank_valid_q[SelectStage][bank]) begin
-        if (delay == '0) current_row_q[bank] <= line_incoming;
-        else current_row_q[bank] <= line_view[line_index];
-      end
+      if (bank_valid_q[SelectStage][bank]) current_row_q[bank] <= line_select[delay];
     end
   end
 
@@ -181,7 +187,7 @@ module alt_me_tz_sad
     logic [RateWidth-1:0] rate;
 
     assign partial = accumulator_q[Previous] + DistWidth'(tree_sum[bank]);
-    assign rate = ctl_sad_rate[accumulate_context][Candidate];
+    assign rate = ctl_sad_rate[context_entry(accumulate_context)][Candidate];
 
     always_ff @(posedge clk) begin
       if (accumulate_valid) begin
@@ -193,11 +199,11 @@ module alt_me_tz_sad
     always_ff @(posedge clk) begin
       if (accumulate_valid && accumulate_last) begin
         sad_cmp_key[Candidate] <= '{
-            invalid: !ctl_sad_cand[accumulate_context][Candidate].valid,
+            invalid: !ctl_sad_cand[context_entry(accumulate_context)][Candidate].valid,
             cost: CostWidth'(partial) + CostWidth'(rate),
-            norm: ctl_sad_cand[accumulate_context][Candidate].norm,
-            mv_y_biased: ctl_sad_cand[accumulate_context][Candidate].mv_y ^ MvBias,
-            mv_x_biased: ctl_sad_cand[accumulate_context][Candidate].mv_x ^ MvBias
+            norm: ctl_sad_cand[context_entry(accumulate_context)][Candidate].norm,
+            mv_y_biased: ctl_sad_cand[context_entry(accumulate_context)][Candidate].mv_y ^ MvBias,
+            mv_x_biased: ctl_sad_cand[context_entry(accumulate_context)][Candidate].mv_x ^ MvBias
         };
       end
     end
