@@ -478,7 +478,7 @@ Cover point                     Event
 Formal proofs
 -------------
 
-``make formal`` proves, with SymbiYosys, the properties of four units that
+``make formal`` proves, with SymbiYosys, the properties of five units that
 random simulation reaches least often. Each unit has a wrapper in
 ``dv/formal``: a small top that instantiates the unit at a reduced size,
 drives its inputs under assumptions that describe what its neighbours do, and
@@ -493,7 +493,8 @@ The properties are proved by k-induction. Each wrapper also asserts
 invariants on the internal state of its unit (queue pointers against
 occupancy, the descriptors in flight against the pop order, the slot states
 against the progress of the engines, the commands in flight against the
-window of each slot), which make the properties inductive at depth 1. The
+window of each slot, the charge and pass counts of each TZ context), which
+make the properties inductive at depth 1. The
 invariants are proved with the properties, so a pass holds in every state the
 wrapper can reach and not only up to a depth. A failed property is reported
 with its step and a trace in the task folder. An induction step that fails
@@ -545,6 +546,19 @@ Tasks                  Properties                                      Size     
                        only once every present engine has reported it
                        done. No beat is pushed into a full output
                        queue.
+``tz_control_n*``      The charge of a PU never passes its cap, and    ``N`` of 64, 32 and   induction 1
+                       its evaluated count never passes its charge.    8 (contexts 1, 2 and
+                       A PU takes at most ``1 + ceil((cap - 1) /       4), caps 1 to 240
+                       16)`` passes.
+``tz_control_timing``  With neighbours that issue a pass within two    one context (``N`` =  induction 1
+                       cycles of its context becoming ready, decide    64), caps 1 to 240
+                       it 76 cycles after it starts and take the copy
+                       at once, a PU enters its copy at most ``2 + 80
+                       (1 + ceil((cap - 1) / 16))`` cycles after its
+                       dispatch (1,282 cycles at cap 240).
+``tz_control_cover``   A PU at cap 33 takes three passes and enters    one context, caps up  cover 32
+                       its copy exactly at that bound, with a          to 33
+                       decision 4 cycles after each pass starts.
 ``*_cover``            The token leaves a FIFO that was full. Eight    as the proofs         cover 12,
                        bursts are outstanding, with a stalled address                        16, 48 and
                        and a run cut at a page end. Two CTUs are in                          12
@@ -566,6 +580,11 @@ Reset in operation  The CTU controller and partition wrappers leave reset after
                     the first cycle. The FIFO and issue wrappers allow a reset in
                     any cycle.
 All eight engines   One and two engines are proved.
+TZ cycles           The cycle bound is proved for one context, whose neighbour
+                    timing the engine checker asserts in every simulation at
+                    ``N`` = 64. The passes of several contexts share the issue
+                    port, and a copy waits for the refinement unit, so neither
+                    is bounded by the proof.
 Data                Fetch command contents, read-error flags, block maps, merge
                     results and the PU count against the records are checked by
                     the unit and top-level testbenches.

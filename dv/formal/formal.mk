@@ -5,6 +5,8 @@ FORMAL_TIMEOUT ?= 900
 FORMAL_PROOFS := fifo:entries1 fifo:entries3 fifo:entries4 fifo:entries16 fifo:cover \
 	fetch_issue:prove fetch_issue:cover ctu_ctrl:engines1 ctu_ctrl:engines2 ctu_ctrl:cover \
 	partition:size64 partition:size16 partition:cover
+FORMAL_PROOFS += tz_control:n64 tz_control:n32 tz_control:n8 tz_control:timing \
+	tz_control:cover
 
 # All proofs run at once, each in its own folder, then one line per proof gives its mode, depth
 # and result from that folder. A proof that did not run or finish leaves no status and fails.

@@ -4,37 +4,56 @@ module alt_me_tz_engine_sva
 #(
     parameter int unsigned N = 16,
     parameter int unsigned Part = 0,
-    parameter int unsigned Contexts = 2
+    parameter int unsigned Contexts = 2,
+    localparam int unsigned ContextWidth = Contexts > 1 ? $clog2(Contexts) : 1
 ) (
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input logic                                     eng_clock_request,
-    input logic                                     ctrl_eng_start_valid,
-    input logic                                     ctrl_eng_start_slot,
-    input logic        [CapWidth-1:0]               ctrl_eng_start_cap,
-    input logic                                     ctrl_eng_start_nostop,
-    input logic                                     eng_ctrl_win_release_valid,
-    input logic                                     eng_ctrl_win_release_slot,
-    input logic                                     eng_ctrl_done_valid,
-    input logic                                     eng_ctrl_done_slot,
-    input me_win_rd_t  [WinBanks-1:0]               eng_win_rd,
-    input logic                                     eng_cur_rd_valid,
-    input logic                                     eng_cur_rd_half,
-    input logic        [         2:0]               eng_cur_rd_column8,
-    input logic                                     eng_fme_job_valid,
-    input me_fme_job_t                              eng_fme_job,
-    input logic                                     fme_eng_job_ready,
-    input logic                                     fme_eng_done_valid,
-    input logic                                     fme_eng_done_slot,
-    input logic        [Contexts-1:0]               ctl_eng_ready,
-    input tz_pu_t      [Contexts-1:0]               ctl_eng_pu,
-    input logic        [Contexts-1:0][CapWidth-1:0] ctl_eng_charged,
-    input logic        [Contexts-1:0][CapWidth-1:0] ctl_eng_evaluated
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic                                         eng_clock_request,
+    input logic                                         ctrl_eng_start_valid,
+    input logic                                         ctrl_eng_start_slot,
+    input logic        [    CapWidth-1:0]               ctrl_eng_start_cap,
+    input logic                                         ctrl_eng_start_nostop,
+    input logic                                         eng_ctrl_win_release_valid,
+    input logic                                         eng_ctrl_win_release_slot,
+    input logic                                         eng_ctrl_done_valid,
+    input logic                                         eng_ctrl_done_slot,
+    input me_win_rd_t  [    WinBanks-1:0]               eng_win_rd,
+    input logic                                         eng_cur_rd_valid,
+    input logic                                         eng_cur_rd_half,
+    input logic        [             2:0]               eng_cur_rd_column8,
+    input logic                                         eng_fme_job_valid,
+    input me_fme_job_t                                  eng_fme_job,
+    input logic                                         fme_eng_job_ready,
+    input logic                                         fme_eng_done_valid,
+    input logic                                         fme_eng_done_slot,
+    input logic                                         dispatch_valid,
+    input logic        [ContextWidth-1:0]               dispatch_context,
+    input logic                                         pass_valid,
+    input logic        [ContextWidth-1:0]               pass_context,
+    input logic                                         copy_valid,
+    input logic        [ContextWidth-1:0]               copy_context,
+    input logic                                         decision_valid,
+    input logic        [ContextWidth-1:0]               decision_context,
+    input logic        [    Contexts-1:0]               ctl_eng_idle,
+    input logic        [    Contexts-1:0]               ctl_eng_ready,
+    input logic        [    Contexts-1:0]               ctl_eng_copy,
+    input tz_pu_t      [    Contexts-1:0]               ctl_eng_pu,
+    input logic        [    Contexts-1:0][CapWidth-1:0] ctl_eng_charged,
+    input logic        [    Contexts-1:0][CapWidth-1:0] ctl_eng_evaluated
 );
 
   localparam int unsigned SequenceWidth = 8;
   localparam logic signed [IntMvWidth-1:0] RangeLimit = IntMvWidth'(SearchRange);
   localparam int unsigned Period = bank_period(N);
+  localparam int unsigned CountWidth = 12;
+
+  // cycles from the start of a pass to its decision, through the sad trees and the comparator
+  localparam int unsigned DecisionDelay = N == 64 ? 76 : N == 32 ? 44 : N == 16 ? 27 : 19;
+
+  // with one context a pass waits at most for the last beat of the previous pu's copy
+  localparam int unsigned ReadyWait = 2;
+  localparam int unsigned PassCycles = ReadyWait + DecisionDelay + 2;
 
   // an 8x8 engine reads only the rows of its quadrant, so its replica may hold just those
   localparam int unsigned RowFirst = N == 8 ? quadrant_row_first(Part) : 0;
@@ -164,14 +183,84 @@ module alt_me_tz_engine_sva
   a_result_of_started_ctu :
   assert property (fme_eng_done_valid |-> started_q[fme_eng_done_slot]);
 
-  // charge and evaluated counts of every context
+  // contexts as the tz control proof drives them
+  a_dispatch_idle :
+  assert property (dispatch_valid |->
+      int'(dispatch_context) < int'(Contexts) && ctl_eng_idle[dispatch_context]);
+
+  a_pass_ready :
+  assert property (pass_valid |->
+      int'(pass_context) < int'(Contexts) && ctl_eng_ready[pass_context]);
+
+  a_copy_finished :
+  assert property (copy_valid |-> int'(copy_context) < int'(Contexts) && ctl_eng_copy[copy_context]);
+
+  // charge, evaluated and pass counts of every context, from the ready state before its centre
+  // pass to its copy
   for (genvar context_index = 0; context_index < Contexts; context_index++) begin : g_context
+    logic dispatch;
+    logic pass;
+    logic decision;
+    logic active;
+    logic searching_q;
+    logic [CountWidth-1:0] cap;
+    logic [CountWidth-1:0] passes_q;
+    logic [CountWidth-1:0] age_q;
+    logic [CountWidth-1:0] pass_bound;
+
+    assign dispatch = dispatch_valid && dispatch_context == ContextWidth'(context_index);
+    assign pass = pass_valid && pass_context == ContextWidth'(context_index);
+    assign decision = decision_valid && decision_context == ContextWidth'(context_index);
+    assign active = !ctl_eng_idle[context_index] && (ctl_eng_ready[context_index] || searching_q);
+    assign cap = CountWidth'(ctl_eng_pu[context_index].cap);
+    assign pass_bound = 1 + ((cap + CountWidth'(PassCandidates - 2)) >> 4);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        searching_q <= 1'b0;
+        passes_q <= '0;
+        age_q <= '0;
+      end else if (dispatch) begin
+        searching_q <= 1'b0;
+        passes_q <= '0;
+        age_q <= CountWidth'(1);
+      end else begin
+        if (pass) begin
+          searching_q <= 1'b1;
+          passes_q <= passes_q + 1'b1;
+        end
+        age_q <= ctl_eng_idle[context_index] ? '0 : age_q + 1'b1;
+      end
+    end
+
     a_charge_within_cap :
-    assert property (ctl_eng_ready[context_index] |->
-        ctl_eng_charged[context_index] <= ctl_eng_pu[context_index].cap);
+    assert property (active |-> ctl_eng_charged[context_index] <= ctl_eng_pu[context_index].cap);
 
     a_evaluated_within_charge :
     assert property (ctl_eng_evaluated[context_index] <= ctl_eng_charged[context_index]);
+
+    a_pass_bound :
+    assert property (active |-> passes_q <= pass_bound);
+
+    // every pass is decided a fixed time after it starts
+    a_decision_delay :
+    assert property (pass |-> ##DecisionDelay decision);
+
+    a_decision_of_pass :
+    assert property (decision |-> $past(pass, DecisionDelay));
+
+    // with one context, a pu enters its copy within the cycles of its pass bound
+    if (Contexts == 1) begin : g_cycles
+      a_ready_wait :
+      assert property (ctl_eng_ready[context_index] && !$past(
+          ctl_eng_ready[context_index]
+      ) |-> ##[0:ReadyWait-1] pass);
+
+      a_cycle_bound :
+      assert property ($rose(
+          ctl_eng_copy[context_index]
+      ) |-> age_q <= 2 + pass_bound * CountWidth'(PassCycles));
+    end
   end
 
   c_two_outstanding :
@@ -207,7 +296,17 @@ bind alt_me_tz_engine alt_me_tz_engine_sva #(
     .fme_eng_job_ready         (fme_eng_job_ready),
     .fme_eng_done_valid        (fme_eng_done_valid),
     .fme_eng_done_slot         (fme_eng_done_slot),
+    .dispatch_valid            (dispatch_fire),
+    .dispatch_context          (dispatch_context),
+    .pass_valid                (issue_ctl_pass_valid),
+    .pass_context              (issue_ctl_pass_context),
+    .copy_valid                (issue_ctl_copy_valid),
+    .copy_context              (issue_ctl_copy_context),
+    .decision_valid            (cmp_ctl_valid),
+    .decision_context          (cmp_ctl_context),
+    .ctl_eng_idle              (ctl_eng_idle),
     .ctl_eng_ready             (ctl_eng_ready),
+    .ctl_eng_copy              (ctl_eng_copy),
     .ctl_eng_pu                (ctl_eng_pu),
     .ctl_eng_charged           (ctl_eng_charged),
     .ctl_eng_evaluated         (ctl_eng_evaluated)
