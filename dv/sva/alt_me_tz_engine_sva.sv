@@ -207,6 +207,7 @@ module alt_me_tz_engine_sva
     logic [CountWidth-1:0] passes_q;
     logic [CountWidth-1:0] age_q;
     logic [CountWidth-1:0] pass_bound;
+    logic [DecisionDelay-1:0] pass_history_q;
 
     assign dispatch = dispatch_valid && dispatch_context == ContextWidth'(context_index);
     assign pass = pass_valid && pass_context == ContextWidth'(context_index);
@@ -233,6 +234,15 @@ module alt_me_tz_engine_sva
       end
     end
 
+    // passes of the last cycles
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pass_history_q <= '0;
+      end else begin
+        pass_history_q <= {pass_history_q[DecisionDelay-2:0], pass};
+      end
+    end
+
     a_charge_within_cap :
     assert property (active |-> ctl_eng_charged[context_index] <= ctl_eng_pu[context_index].cap);
 
@@ -244,10 +254,7 @@ module alt_me_tz_engine_sva
 
     // every pass is decided a fixed time after it starts
     a_decision_delay :
-    assert property (pass |-> ##DecisionDelay decision);
-
-    a_decision_of_pass :
-    assert property (decision |-> $past(pass, DecisionDelay));
+    assert property (decision == pass_history_q[DecisionDelay-1]);
 
     // with one context, a pu enters its copy within the cycles of its pass bound
     if (Contexts == 1) begin : g_cycles
