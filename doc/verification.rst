@@ -577,8 +577,8 @@ Progress            A popped descriptor reaching its partition job, and a job
                     commands of a CTU and the 85-step merge allow. The simulation
                     watchdogs check for hangs.
 Reset in operation  The CTU controller and partition wrappers leave reset after
-                    the first cycle. The FIFO and issue wrappers allow a reset in
-                    any cycle.
+                    the first cycle. The FIFO, issue and TZ control wrappers
+                    allow a reset in any cycle.
 All eight engines   One and two engines are proved.
 TZ cycles           The cycle bound is proved for one context, whose neighbour
                     timing the engine checker asserts in every simulation at
