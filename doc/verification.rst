@@ -579,7 +579,7 @@ Cover point                     Event
 Formal proofs
 -------------
 
-``make formal`` proves, with SymbiYosys, the properties of six units that
+``make formal`` proves, with SymbiYosys, the properties of seven units that
 random simulation reaches least often. Each unit has a wrapper in
 ``dv/formal``: a small top that instantiates the unit, or the part of it that
 holds the property, at a reduced size, drives its inputs under assumptions that
@@ -598,7 +598,7 @@ Each wrapper also asserts invariants on the internal state of its unit (queue
 pointers against occupancy, the descriptors in flight against the pop order,
 the slot states against the progress of the engines, the commands in flight
 against the window of each slot, the read position of the unpacker against the
-beats it has taken), which make the properties inductive at depth 1. The
+beats it has taken, the charge and pass counts of each TZ context), which make the properties inductive at depth 1. The
 invariants are proved with the properties. A failed property is reported with
 its step and a trace in the task folder. An induction step that fails without
 a counterexample ends as unknown, which fails the target as well. The register
@@ -696,6 +696,17 @@ Tasks                  Properties                                 Size          
                        push with room is accepted, the refused                                   ``a_overflow_sticky``
                        push sets OVERFLOW, and OVERFLOW stays
                        set until a write of one clears it.
+``tz_control_n*``      The charge of a PU never passes its cap,   ``N`` of 64, 32   prove, 1     ``alt_me_tz_engine_sva``:
+                       and its evaluated count never passes its   and 8 (contexts                ``a_charge_within_cap``,
+                       charge. A PU takes at most ``1 + ceil((cap 1, 2 and 4),                   ``a_evaluated_within_charge``,
+                       - 1) / 16)`` passes.                       caps 1 to 240                  ``a_pass_bound``
+``tz_control_timing``  With neighbours that issue a pass within   one context       prove, 1     ``alt_me_tz_engine_sva``:
+                       two cycles of its context becoming ready,  (``N`` = 64),                  ``a_cycle_bound``,
+                       decide it 76 cycles after it starts and    caps 1 to 240                  ``a_ready_wait``,
+                       take the copy at once, a PU enters its                                    ``a_decision_delay``
+                       copy at most ``2 + 80 (1 + ceil((cap -
+                       1) / 16))`` cycles after its dispatch
+                       (1,282 cycles at cap 240).
 ``fifo_cover``         The token leaves a FIFO that was full.     depth 4           cover, 12    none, reachability
 ``fetch_issue_cover``  Eight bursts are outstanding, with a       as the proof      cover, 16    none, reachability
                        stalled address and a run cut at a page
@@ -710,6 +721,8 @@ Tasks                  Properties                                 Size          
                        command done without error.
 ``regs_cover``         The token leaves a descriptor queue that   as the proof      cover, 16    none, reachability
                        refused a push meanwhile.
+``tz_control_cover``   A PU at cap 33 takes three passes and      one context,      cover, 32    none, reachability
+                       enters its copy exactly at that bound.     caps up to 33
 =====================  =========================================  ================  ===========  ===============================
 
 These are not proved:
@@ -723,9 +736,14 @@ Progress            A popped descriptor reaching its partition job, a job
                     the 85-step merge and the 100 row pairs of a window stripe
                     allow. The simulation watchdogs check for hangs.
 Reset in operation  The CTU controller, partition and fetcher wrappers leave
-                    reset after the first cycle. The FIFO, issue and register
-                    wrappers allow a reset in any cycle.
+                    reset after the first cycle. The FIFO, issue, register and
+                    TZ control wrappers allow a reset in any cycle.
 All eight engines   One and two engines are proved.
+TZ cycles           The cycle bound is proved for one context, whose neighbour
+                    timing the engine checker asserts in every simulation at
+                    ``N`` = 64. The passes of several contexts share the issue
+                    port, and a copy waits for the refinement unit, so neither
+                    is bounded by the proof.
 Data                Fetch command contents, sample data, block maps, merge
                     results and the PU count against the records are checked by
                     the unit and top-level testbenches.
