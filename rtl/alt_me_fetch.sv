@@ -150,7 +150,7 @@ module alt_me_fetch
 
   // rows out of the beats
   logic unpack_edge_rd_en;
-  logic [EdgePairWidth-1:0] unpack_edge_rd_addr;
+  logic [EdgeGroupWidth-1:0] unpack_edge_rd_addr;
   logic unpack_write_valid;
   fetch_row_pair_t unpack_write_pair;
 

@@ -27,9 +27,10 @@ package alt_me_fetch_pkg;
   localparam int unsigned BeatFifoDepth = 4;
   localparam int unsigned CmdFifoDepth = 4;
 
-  // edge buffers, one sample per window row, two rows a word
-  localparam int unsigned EdgePairs = WinRows / 2;
-  localparam int unsigned EdgePairWidth = $clog2(EdgePairs);
+  // edge buffers, one sample per window row, two rows a word, four banks read together for a fill
+  localparam int unsigned EdgeBanks = FillRows / 2;
+  localparam int unsigned EdgeGroups = WinRows / FillRows;
+  localparam int unsigned EdgeGroupWidth = $clog2(EdgeGroups);
   localparam int unsigned SampleIndexWidth = $clog2(WordSamples);
 
   typedef struct packed {

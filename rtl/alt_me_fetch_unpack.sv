@@ -2,18 +2,18 @@ module alt_me_fetch_unpack
   import alt_me_pkg::*;
   import alt_me_fetch_pkg::*;
 (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic                                  plan_unpack_cmd_valid,
-    input  fetch_unpack_cmd_t                     plan_unpack_cmd,
-    output logic                                  unpack_plan_cmd_ready,
-    input  logic                                  beat_unpack_valid,
-    input  fetch_beat_t                           beat_unpack_beat,
-    output logic                                  unpack_beat_ready,
-    output logic                                  unpack_edge_rd_en,
-    output logic              [EdgePairWidth-1:0] unpack_edge_rd_addr,
-    output logic                                  unpack_write_valid,
-    output fetch_row_pair_t                       unpack_write_pair
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   plan_unpack_cmd_valid,
+    input  fetch_unpack_cmd_t                      plan_unpack_cmd,
+    output logic                                   unpack_plan_cmd_ready,
+    input  logic                                   beat_unpack_valid,
+    input  fetch_beat_t                            beat_unpack_beat,
+    output logic                                   unpack_beat_ready,
+    output logic                                   unpack_edge_rd_en,
+    output logic              [EdgeGroupWidth-1:0] unpack_edge_rd_addr,
+    output logic                                   unpack_write_valid,
+    output fetch_row_pair_t                        unpack_write_pair
 );
 
   localparam int unsigned WindowChunks = WindowBeats * BeatChunks;
@@ -105,11 +105,15 @@ module alt_me_fetch_unpack
   logic [WinRowWidth-1:0] row_plus2;
   logic [WinRowWidth-1:0] row_plus3;
   logic [WinRowWidth-1:0] row_plus4;
+  logic [WinRowWidth-1:0] row_plus_fill;
+  logic [WinRowWidth-1:0] row_plus_fill2;
 
   assign row_plus1 = row_u + WinRowWidth'(1);
   assign row_plus2 = row_u + WinRowWidth'(2);
   assign row_plus3 = row_u + WinRowWidth'(3);
   assign row_plus4 = row_u + WinRowWidth'(4);
+  assign row_plus_fill = row_u + WinRowWidth'(FillRows);
+  assign row_plus_fill2 = row_u + WinRowWidth'(2 * FillRows);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -124,6 +128,9 @@ module alt_me_fetch_unpack
       second_new_u <= plan_unpack_cmd.second_new;
       lane1_valid_u <= plan_unpack_cmd.lane1_valid;
       last_pair_u <= plan_unpack_cmd.last_pair;
+    end else if (fire && cmd_u.padded) begin
+      row_u <= row_plus_fill;
+      last_pair_u <= row_plus_fill2 >= cmd_u.rows;
     end else if (fire) begin
       row_u <= row_plus2;
       first_new_u <= row_plus1 >= cmd_u.row_top && row_plus1 < cmd_u.row_bottom;
@@ -227,9 +234,9 @@ module alt_me_fetch_unpack
     if (fire && !cmd_u.padded) held_u <= lane1_row;
   end
 
-  // padded stripes read the edge buffer
+  // padded stripes read the edge buffer, eight rows at a time
   assign unpack_edge_rd_en   = fire && cmd_u.padded;
-  assign unpack_edge_rd_addr = EdgePairWidth'(row_u >> 1);
+  assign unpack_edge_rd_addr = EdgeGroupWidth'(row_u >> $clog2(FillRows));
 
   // row pair to the stores
   always_ff @(posedge clk or negedge rst_n) begin

@@ -2,18 +2,18 @@ module alt_me_fetch_write
   import alt_me_pkg::*;
   import alt_me_fetch_pkg::*;
 (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic                                unpack_edge_rd_en,
-    input  logic            [EdgePairWidth-1:0] unpack_edge_rd_addr,
-    input  logic                                unpack_write_valid,
-    input  fetch_row_pair_t                     unpack_write_pair,
-    output logic                                fetch_ctrl_done_valid,
-    output logic                                fetch_ctrl_done_error,
-    output logic                                fetch_win_wr_valid,
-    output me_win_wr_t                          fetch_win_wr,
-    output logic                                fetch_cur_wr_valid,
-    output me_cur_wr_t                          fetch_cur_wr
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                                 unpack_edge_rd_en,
+    input  logic            [EdgeGroupWidth-1:0] unpack_edge_rd_addr,
+    input  logic                                 unpack_write_valid,
+    input  fetch_row_pair_t                      unpack_write_pair,
+    output logic                                 fetch_ctrl_done_valid,
+    output logic                                 fetch_ctrl_done_error,
+    output logic                                 fetch_win_wr_valid,
+    output me_win_wr_t                           fetch_win_wr,
+    output logic                                 fetch_cur_wr_valid,
+    output me_cur_wr_t                           fetch_cur_wr
 );
 
   localparam int unsigned EdgeWidth = 2 * SampleWidth;
@@ -50,55 +50,58 @@ module alt_me_fetch_write
     end
   end
 
-  // edge buffers
-  logic [EdgeWidth-1:0] left_rd_data;
-  logic [EdgeWidth-1:0] right_rd_data;
-  logic left_wr_en;
-  logic right_wr_en;
-  logic [EdgePairWidth-1:0] edge_wr_addr;
+  // edge buffers, row pair p in bank p mod 4
+  logic [EdgeBanks-1:0][EdgeWidth-1:0] left_rd_data;
+  logic [EdgeBanks-1:0][EdgeWidth-1:0] right_rd_data;
+  logic [$clog2(EdgeBanks)-1:0] edge_wr_bank;
+  logic [EdgeGroupWidth-1:0] edge_wr_addr;
 
-  assign edge_wr_addr = EdgePairWidth'(unpack_write_pair.row >> 1);
-  assign left_wr_en   = unpack_write_valid && unpack_write_pair.edge_left;
-  assign right_wr_en  = unpack_write_valid && unpack_write_pair.edge_right;
+  assign edge_wr_bank = unpack_write_pair.row[$clog2(FillRows)-1:1];
+  assign edge_wr_addr = EdgeGroupWidth'(unpack_write_pair.row >> $clog2(FillRows));
 
-  alt_ram_1r1w #(
-      .WIDTH(EdgeWidth),
-      .DEPTH(EdgePairs)
-  ) u_left_edge (
-      .clk    (clk),
-      .wr_en  (left_wr_en),
-      .wr_addr(edge_wr_addr),
-      .wr_data({lane_words[1][0], lane_words[0][0]}),
-      .rd_en  (unpack_edge_rd_en),
-      .rd_addr(unpack_edge_rd_addr),
-      .rd_data(left_rd_data)
-  );
+  for (genvar bank = 0; bank < EdgeBanks; bank++) begin : g_edge
+    logic bank_write;
 
-  alt_ram_1r1w #(
-      .WIDTH(EdgeWidth),
-      .DEPTH(EdgePairs)
-  ) u_right_edge (
-      .clk    (clk),
-      .wr_en  (right_wr_en),
-      .wr_addr(edge_wr_addr),
-      .wr_data({lane_words[1][WordSamples-1], lane_words[0][WordSamples-1]}),
-      .rd_en  (unpack_edge_rd_en),
-      .rd_addr(unpack_edge_rd_addr),
-      .rd_data(right_rd_data)
-  );
+    assign bank_write = unpack_write_valid && edge_wr_bank == $clog2(EdgeBanks)'(bank);
 
-  // store words
-  logic [EdgeWidth-1:0] pad_data;
+    alt_ram_1r1w #(
+        .WIDTH(EdgeWidth),
+        .DEPTH(EdgeGroups)
+    ) u_left_edge (
+        .clk    (clk),
+        .wr_en  (bank_write && unpack_write_pair.edge_left),
+        .wr_addr(edge_wr_addr),
+        .wr_data({lane_words[1][0], lane_words[0][0]}),
+        .rd_en  (unpack_edge_rd_en),
+        .rd_addr(unpack_edge_rd_addr),
+        .rd_data(left_rd_data[bank])
+    );
+
+    alt_ram_1r1w #(
+        .WIDTH(EdgeWidth),
+        .DEPTH(EdgeGroups)
+    ) u_right_edge (
+        .clk    (clk),
+        .wr_en  (bank_write && unpack_write_pair.edge_right),
+        .wr_addr(edge_wr_addr),
+        .wr_data({lane_words[1][WordSamples-1], lane_words[0][WordSamples-1]}),
+        .rd_en  (unpack_edge_rd_en),
+        .rd_addr(unpack_edge_rd_addr),
+        .rd_data(right_rd_data[bank])
+    );
+  end
+
+  // store words, a padded stripe is written as fills of eight rows
+  logic [EdgeBanks-1:0][EdgeWidth-1:0] pad_data;
   logic [1:0][WordWidth-1:0] store_data;
 
   assign pad_data = unpack_write_pair.pad_right ? right_rd_data : left_rd_data;
 
   always_comb begin
-    for (int unsigned lane = 0; lane < 2; lane++) begin
-      store_data[lane] = lane_words[lane];
-      if (unpack_write_pair.padded) begin
-        store_data[lane] = {WordSamples{pad_data[lane*SampleWidth+:SampleWidth]}};
-      end
+    store_data = lane_words;
+    if (unpack_write_pair.padded) begin
+      store_data = '0;
+      store_data[0][FillRows*SampleWidth-1:0] = pad_data;
     end
   end
 
@@ -126,7 +129,8 @@ module alt_me_fetch_write
     if (window_write) begin
       fetch_win_wr.slot <= unpack_write_pair.dest;
       fetch_win_wr.row <= unpack_write_pair.row;
-      fetch_win_wr.lane_valid <= unpack_write_pair.lane_valid;
+      fetch_win_wr.fill <= unpack_write_pair.padded;
+      fetch_win_wr.lane_valid <= unpack_write_pair.padded ? 2'b01 : unpack_write_pair.lane_valid;
       fetch_win_wr.data <= store_data;
     end
   end

@@ -171,10 +171,14 @@ package alt_me_pkg;
     logic bitdepth10;
   } me_fetch_cmd_t;
 
-  // store writes, lane 1 goes to the row after lane 0
+  // store writes, lane 1 goes to the row after lane 0. A fill writes the eight rows from row, a
+  // multiple of 8, each with its own sample of lane 0 in every column.
+  localparam int unsigned FillRows = 8;
+
   typedef struct packed {
     logic [WinSlotWidth-1:0] slot;
     logic [WinRowWidth-1:0] row;
+    logic fill;
     logic [1:0] lane_valid;
     logic [1:0][WordWidth-1:0] data;
   } me_win_wr_t;

@@ -27,7 +27,7 @@ module alt_me_win_store_sva
   // fill writes
   a_write_known :
   assert property (fetch_win_wr_valid |-> !$isunknown(
-      {fetch_win_wr.slot, fetch_win_wr.row, fetch_win_wr.lane_valid}
+      {fetch_win_wr.slot, fetch_win_wr.row, fetch_win_wr.fill, fetch_win_wr.lane_valid}
   ));
 
   a_write_slot_in_range :
@@ -40,6 +40,12 @@ module alt_me_win_store_sva
   a_write_lane1_in_range :
   assert property (fetch_win_wr_valid && fetch_win_wr.lane_valid[1] |->
                    int'(fetch_win_wr.row) + 1 < WinRows);
+
+  // a fill covers eight whole rows from a multiple of eight
+  a_write_fill_rows :
+  assert property (fetch_win_wr_valid && fetch_win_wr.fill |->
+                   fetch_win_wr.lane_valid == 2'b01 && int'(fetch_win_wr.row) % FillRows == 0 &&
+                   int'(fetch_win_wr.row) + FillRows <= WinRows);
 
   // engine reads
   for (genvar bank = 0; bank < WinBanks; bank++) begin : g_bank

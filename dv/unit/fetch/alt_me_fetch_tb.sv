@@ -253,13 +253,20 @@ module alt_me_fetch_tb;
     return command;
   endfunction
 
-  function automatic void push_window(int stripe, int y, role_e role);
+  // window slots as the job unit assigns them, the recorded window starts in slot base
+  int window_base;
+
+  function automatic int slot_mod(int value);
+    return ((value % Slots) + Slots) % Slots;
+  endfunction
+
+  function automatic void push_window(int stripe, int y, role_e role, int dest);
     tb_cmd_t command;
     command.role = role;
     command.cmd = '0;
     command.cmd.kind = FetchWindow;
     command.cmd.stripe = StripeWidth'(stripe);
-    command.cmd.dest = WinSlotWidth'(((stripe % Slots) + Slots) % Slots);
+    command.cmd.dest = WinSlotWidth'(dest);
     command.cmd.row0 = PicRowWidth'(y - TopMargin);
     command.cmd.base = AddrWidth'(ref_base);
     command.cmd.pitch = PitchWidth'(pic_pitch);
@@ -290,30 +297,44 @@ module alt_me_fetch_tb;
     end
   endfunction
 
-  // a reload writes the edge stripes before the padded ones that copy them
-  function automatic void push_reload(int x, int y);
+  // A reload writes the edge stripes before the padded ones that copy them. Its first four
+  // stripes and its current block go ahead of the rest, as the job unit issues them, so the
+  // current block lies between an edge stripe and the padded stripes that copy it.
+  function automatic void push_reload(int x, int y, int half);
     int first = x / Samples - LeftWords;
+    int lead = first < 0 ? -first : 0;
+    int base = slot_mod(window_base + WindowWords - lead);
+    int order[$];
     for (int stripe = first; stripe < first + WindowWords; stripe++) begin
-      if (stripe >= 0 && stripe <= last_stripe()) push_window(stripe, y, RoleReload);
+      if (stripe >= 0 && stripe <= last_stripe()) order.push_back(stripe);
     end
     for (int stripe = first; stripe < first + WindowWords; stripe++) begin
-      if (stripe < 0 || stripe > last_stripe()) push_window(stripe, y, RoleReload);
+      if (stripe < 0 || stripe > last_stripe()) order.push_back(stripe);
     end
+    foreach (order[index]) begin
+      if (index == CurrentWords && half >= 0) push_current(x, y, half);
+      push_window(order[index], y, RoleReload, slot_mod(base + order[index] - first));
+    end
+    window_base = base;
   endfunction
 
   function automatic void push_slide(int x, int y);
     int first = x / Samples + WindowWords - LeftWords - CurrentWords;
+    window_base = slot_mod(window_base + CurrentWords);
     for (int stripe = first; stripe < first + CurrentWords; stripe++) begin
-      push_window(stripe, y, RoleSlide);
+      push_window(stripe, y, RoleSlide, slot_mod(window_base + stripe - (x / Samples - LeftWords)));
     end
   endfunction
 
   int ctu_count;
 
   function automatic void push_ctu(int x, int y, bit reload);
-    if (reload) push_reload(x, y);
-    else push_slide(x, y);
-    push_current(x, y, ctu_count % 2);
+    if (reload) begin
+      push_reload(x, y, ctu_count % 2);
+    end else begin
+      push_slide(x, y);
+      push_current(x, y, ctu_count % 2);
+    end
     ctu_count++;
   endfunction
 
@@ -426,6 +447,29 @@ module alt_me_fetch_tb;
     command = commands[head];
     if (command.cmd.kind != FetchWindow || fetch_win_wr.slot != command.cmd.dest) begin
       fail($sformatf("%s: window write to slot %0d", describe(command), fetch_win_wr.slot));
+      return;
+    end
+    // a fill gives each of eight rows its own sample in every column
+    if (fetch_win_wr.fill) begin
+      if (int'(fetch_win_wr.row) % FillRows != 0 || fetch_win_wr.lane_valid != 2'b01 ||
+          int'(fetch_win_wr.row) + FillRows > Rows) begin
+        fail($sformatf(
+             "%s: fill at row %0d lanes %b",
+             describe(
+                 command
+             ),
+             fetch_win_wr.row,
+             fetch_win_wr.lane_valid
+             ));
+        return;
+      end
+      fill_writes++;
+      for (int row = 0; row < FillRows; row++) begin
+        logic [SampleWidth-1:0] sample;
+        sample = fetch_win_wr.data[0][row*SampleWidth+:SampleWidth];
+        window_store[fetch_win_wr.slot][int'(fetch_win_wr.row)+row] = {Samples{sample}};
+        written[int'(fetch_win_wr.row)+row] = 1'b1;
+      end
       return;
     end
     for (int lane = 0; lane < 2; lane++) begin
@@ -566,6 +610,7 @@ module alt_me_fetch_tb;
   int done_errors;
   int role_errors[3];
   int padded_commands;
+  int fill_writes;
   int dropped_commands;
   int stalled_beats;
   int outstanding;
@@ -658,6 +703,8 @@ module alt_me_fetch_tb;
     axi_arready = 1'b0;
     axi_rvalid = 1'b0;
     clear_traffic();
+    window_base = 0;
+    ctu_count   = 0;
   endtask
 
   task automatic reset_end(int cycles, bit command_at_release);
@@ -677,23 +724,31 @@ module alt_me_fetch_tb;
     if (fetch_win_wr_valid || fetch_cur_wr_valid || axi_arvalid) fail("activity when idle");
   endtask
 
-  task automatic measure(string name, bit bitdepth10, bit reload);
+  // A stripe read from memory takes its beats or two rows a cycle, whichever is more, and a
+  // padded stripe one cycle for each eight rows.
+  task automatic measure(string name, bit bitdepth10, bit reload, int x = 320);
     longint beats_before;
     int stripes;
+    int padded;
     int expected_beats = 0;
     int bound;
     wait_idle();
     setup_pictures(640, 400, bitdepth10);
-    push_reload(256, 128);
+    push_reload(256, 128, -1);
     wait_idle();
     beats_before = ar_beats_total;
-    if (reload) push_reload(320, 128);
-    else push_slide(320, 128);
+    if (reload) push_reload(x, 128, -1);
+    else push_slide(x, 128);
     stripes = send_queue.size();
-    foreach (send_queue[index]) expected_beats += send_queue[index].beats;
+    padded  = 0;
+    foreach (send_queue[index]) begin
+      expected_beats += send_queue[index].beats;
+      if (send_queue[index].beats == 0) padded++;
+    end
     first_accept_cycle = -1;
     wait_idle();
-    bound = (expected_beats > stripes * Rows / 2 ? expected_beats : stripes * Rows / 2);
+    bound = (stripes - padded) * Rows / 2;
+    bound = (expected_beats > bound ? expected_beats : bound) + padded * Rows / FillRows;
     bound = bound * 105 / 100 + 40;
     $display("THROUGHPUT %s %0d-bit: %0d stripes, %0d beats, %0d cycles (limit %0d)", name,
              bitdepth10 ? 10 : 8, stripes, ar_beats_total - beats_before,
@@ -747,6 +802,8 @@ module alt_me_fetch_tb;
     done_errors = 0;
     role_errors = '{0, 0, 0};
     padded_commands = 0;
+    fill_writes = 0;
+    window_base = 0;
     dropped_commands = 0;
     stalled_beats = 0;
     outstanding = 0;
@@ -836,6 +893,19 @@ module alt_me_fetch_tb;
         push_ctu_row(128, 128, 256);
         reset_end(2, 1'b1);
         push_ctu_row(0, 0, 64);
+
+        // reset after the first part of a reload and its current block, before the rest
+        wait_idle();
+        begin
+          int accepted;
+          accepted = commands.size();
+          push_ctu(0, 128, 1'b1);
+          while (commands.size() < accepted + 2 * CurrentWords) @(posedge clk);
+          repeat (rand_range(0, 40)) @(posedge clk);
+        end
+        reset_begin();
+        reset_end(3, 1'b0);
+        push_ctu_row(128, 0, 192);
       end
       "fetch_throughput": begin
         set_bus(100, 100, 0, 0, 100);
@@ -843,6 +913,8 @@ module alt_me_fetch_tb;
         measure("reload", 0, 1'b1);
         measure("slide", 1, 1'b0);
         measure("reload", 1, 1'b1);
+        measure("row start", 1, 1'b1, 0);
+        measure("row end", 0, 1'b1, 576);
       end
       "fetch_random": begin
         error_percent = 5;
@@ -856,8 +928,9 @@ module alt_me_fetch_tb;
     endcase
 
     wait_idle();
-    $display("%0d beats, %0d padded stripes, %0d done errors, %0d commands dropped by reset",
-             ar_beats_total, padded_commands, done_errors, dropped_commands);
+    $display(
+        "%0d beats, %0d padded stripes in %0d fills, %0d done errors, %0d commands dropped by reset",
+        ar_beats_total, padded_commands, fill_writes, done_errors, dropped_commands);
     $display("%0d bursts outstanding at most, %0d cycles with read data held back",
              outstanding_max, stalled_beats);
     if (outstanding_max != AxiMaxOutstanding) fail("never eight bursts outstanding");

@@ -53,6 +53,7 @@ module alt_me_win_store_tb;
   int checks;
   int wraps;
   int collisions;
+  int fills;
 
   function automatic logic [WordWidth-1:0] random_word();
     logic [WordWidth-1:0] word;
@@ -73,8 +74,25 @@ module alt_me_win_store_tb;
     return row >= RowFirst && row < RowFirst + RowCount;
   endfunction
 
+  // rows written by the write on the inputs, a fill writes eight
+  function automatic bit write_covers(me_win_wr_t write, int row);
+    if (write.fill) return row >= int'(write.row) && row < int'(write.row) + FillRows;
+    if (write.lane_valid[0] && int'(write.row) == row) return 1;
+    return write.lane_valid[1] && int'(write.row) + 1 == row;
+  endfunction
+
   // rows outside the replica are written too, and must not alias onto the rows it holds
   function automatic void apply_write();
+    if (fetch_win_wr_valid && fetch_win_wr.fill) begin
+      for (int row = int'(fetch_win_wr.row); row < int'(fetch_win_wr.row) + FillRows; row++) begin
+        for (int i = 0; i < WordSamples; i++) begin
+          window[row][fetch_win_wr.slot*WordSamples+i] =
+              fetch_win_wr.data[0][(row%FillRows)*SampleWidth+:SampleWidth];
+        end
+        known[row][fetch_win_wr.slot] = 1'b1;
+      end
+      return;
+    end
     for (int lane = 0; lane < 2; lane++) begin
       if (fetch_win_wr_valid && fetch_win_wr.lane_valid[lane]) begin
         int row = int'(fetch_win_wr.row) + lane;
@@ -89,9 +107,7 @@ module alt_me_win_store_tb;
 
   function automatic bit written_now(int row, int slot);
     if (!fetch_win_wr_valid || fetch_win_wr.slot != slot) return 0;
-    if (fetch_win_wr.lane_valid[0] && fetch_win_wr.row == row) return 1;
-    if (fetch_win_wr.lane_valid[1] && int'(fetch_win_wr.row) + 1 == row) return 1;
-    return 0;
+    return write_covers(fetch_win_wr, row);
   endfunction
 
   // a sample written in the request cycle is left unchecked
@@ -110,12 +126,23 @@ module alt_me_win_store_tb;
     expected[cycle%(Latency+1)][bank] = entry;
   endfunction
 
+  // a quarter of the writes are fills of eight rows, as a padded stripe is written
   task automatic random_write(int percent);
-    if ($urandom_range(99) < percent) begin
+    if ($urandom_range(99) < percent && $urandom_range(3) == 0) begin
+      fetch_win_wr_valid = 1'b1;
+      fetch_win_wr.slot = WinSlotWidth'($urandom_range(WinSlots - 1));
+      fetch_win_wr.row = WinRowWidth'(FillRows * $urandom_range(WinRows / FillRows - 1));
+      fetch_win_wr.fill = 1'b1;
+      fetch_win_wr.lane_valid = 2'b01;
+      fetch_win_wr.data[0] = random_word();
+      fetch_win_wr.data[1] = random_word();
+      fills++;
+    end else if ($urandom_range(99) < percent) begin
       int row = $urandom_range(WinRows - 1);
       fetch_win_wr_valid = 1'b1;
       fetch_win_wr.slot = WinSlotWidth'($urandom_range(WinSlots - 1));
       fetch_win_wr.row = WinRowWidth'(row);
+      fetch_win_wr.fill = 1'b0;
       fetch_win_wr.lane_valid = 2'($urandom_range(1, 3));
       if (row == WinRows - 1) fetch_win_wr.lane_valid[1] = 1'b0;
       if (fetch_win_wr.lane_valid == 2'b00) fetch_win_wr.lane_valid = 2'b01;
@@ -146,9 +173,8 @@ module alt_me_win_store_tb;
   // reads of the rows and slot just written, in the cycle after the write
   task automatic follow_write(bit was_write, me_win_wr_t write);
     if (!was_write) return;
-    for (int lane = 0; lane < 2; lane++) begin
-      if (write.lane_valid[lane]) begin
-        int row = int'(write.row) + lane;
+    for (int row = int'(write.row); row < int'(write.row) + FillRows && row < WinRows; row++) begin
+      if (write_covers(write, row)) begin
         for (int b = 0; b < WinBanks; b++) begin
           if (b % BankPeriod == row % BankPeriod && row_held(row) && $urandom_range(1)) begin
             int start = int'(write.slot) * WordSamples - $urandom_range(OutSamples - 1);
@@ -193,6 +219,7 @@ module alt_me_win_store_tb;
         fetch_win_wr_valid = 1'b1;
         fetch_win_wr.slot = WinSlotWidth'(slot);
         fetch_win_wr.row = WinRowWidth'(row);
+        fetch_win_wr.fill = 1'b0;
         fetch_win_wr.lane_valid = 2'b11;
         fetch_win_wr.data[0] = random_word();
         fetch_win_wr.data[1] = random_word();
@@ -265,8 +292,8 @@ module alt_me_win_store_tb;
     run_traffic(Latency + 1, 0, 0);
     $display("win store N=%0d rows %0d to %0d: %0d reads checked, %0d wrapped, %0d errors", N,
              RowFirst, RowFirst + RowCount - 1, checks, wraps, errors);
-    $display("%0d reads in the cycle of a write to their first word", collisions);
-    if (errors == 0 && checks > 0 && wraps > 0) begin
+    $display("%0d reads in the cycle of a write to their first word, %0d fills", collisions, fills);
+    if (errors == 0 && checks > 0 && wraps > 0 && fills > 0) begin
       $display("PASS win_store_%0d", N);
     end else begin
       $error("FAIL win_store_%0d", N);
