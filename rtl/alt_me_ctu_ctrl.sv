@@ -38,10 +38,14 @@ module alt_me_ctu_ctrl
   localparam logic signed [PicRowWidth-1:0] TopMargin = PicRowWidth'(WinTopMargin);
   localparam logic [WinSlotWidth-1:0] LastSlot = WinSlotWidth'(WinSlots - 1);
 
-  typedef enum logic [1:0] {
+  // a reload issues its first four window stripes and its current block into slots that the
+  // previous ctu does not read, then holds the rest until that ctu releases its window
+  typedef enum logic [2:0] {
     IssueIdle,
     IssueWindow,
-    IssueCurrent
+    IssueCurrent,
+    IssueHold,
+    IssueRest
   } issue_state_e;
 
   typedef logic signed [StripeWidth-1:0] stripe_t;
@@ -75,6 +79,7 @@ module alt_me_ctu_ctrl
     logic bitdepth10;
     logic [CtuIndexWidth-1:0] ctu_x;
     logic [CtuIndexWidth-1:0] ctu_y;
+    win_slot_t base_slot;
   } window_record_t;
 
   typedef struct packed {
@@ -85,7 +90,6 @@ module alt_me_ctu_ctrl
     win_slot_t base_slot;
     win_slot_t first_slot;
     logic [1:0] current_last_column;
-    win_slot_mask_t win_mask;
   } ctu_plan_t;
 
   typedef struct packed {
@@ -94,16 +98,6 @@ module alt_me_ctu_ctrl
     me_block_map_t in_picture;
     win_slot_mask_t win_mask;
   } slot_job_t;
-
-  // reduction modulo the slot count for values below 2 * 288
-  function automatic win_slot_t slot_of(input logic [9:0] value);
-    logic [9:0] rest;
-    rest = value;
-    for (int step = 4; step >= 0; step--) begin
-      if (rest >= 10'(WinSlots << step)) rest = rest - 10'(WinSlots << step);
-    end
-    return win_slot_t'(rest);
-  endfunction
 
   function automatic logic [Slots-1:0] slot_decode(input logic valid, input logic slot);
     return valid ? Slots'(1) << slot : '0;
@@ -130,8 +124,11 @@ module alt_me_ctu_ctrl
   logic           [             10:0] stripes_p2;
   stripe_t                            last_stripe_p2;
   stripe_t                            current_span_p2;
-  win_slot_t                          base_slot_p2;
-  logic           [   2*WinSlots-1:0] win_mask_wide_p2;
+  logic           [              3:0] lead_p2;
+  win_slot_t                          free_slot_p2;
+  win_slot_t                          next_slot_p2;
+  win_slot_t                          reload_slot_p2;
+  logic           [   2*WinSlots-1:0] win_mask_wide_p3;
   slot_job_t                          slot_job_next;
   me_block_map_t                      inside_p3;
   me_block_map_t                      search_p3;
@@ -150,6 +147,9 @@ module alt_me_ctu_ctrl
   logic                               issue_wrap;
   logic                               issue_last_current;
   logic                               window_free;
+  logic                               previous_free;
+  logic                               issue_window;
+  logic                               issue_final;
   logic                               cmd_room;
   logic                               cmd_load;
   me_fetch_cmd_t                      cmd_next;
@@ -250,8 +250,21 @@ module alt_me_ctu_ctrl
   assign stripes_p2 = 11'(({1'b0, desc_p2_q.picture.width} + 15'(WordSamples - 1)) >> 4);
   assign last_stripe_p2 = stripe_t'(stripes_p2) - stripe_t'(1);
   assign current_span_p2 = last_stripe_p2 - stripe_t'(ctu_stripe_p2);
-  assign base_slot_p2 = slot_of(ctu_stripe_p2 + 10'(WinSlots - WinLeftWords));
-  assign win_mask_wide_p2 = {WinSlots'(0), WinSlots'((1 << WinWords) - 1)} << base_slot_p2;
+
+  // Every ctu first writes the four slots after the recorded window, which the ctu before it
+  // does not read. A reload rotates its window so that its first fetched stripe, after the lead
+  // of left-padded stripes, lands in the first of them.
+  assign lead_p2 = desc_p2_q.ctu_x == '0 ? 4'(WinLeftWords) :
+      desc_p2_q.ctu_x == CtuIndexWidth'(1) ? 4'(WinLeftWords - CtuWords) : '0;
+  assign free_slot_p2 = record_q.base_slot >= win_slot_t'(WinSlots - WinWords) ?
+      record_q.base_slot - win_slot_t'(WinSlots - WinWords) :
+      record_q.base_slot + win_slot_t'(WinWords);
+  assign next_slot_p2 = record_q.base_slot >= win_slot_t'(WinSlots - ContinueWords) ?
+      record_q.base_slot - win_slot_t'(WinSlots - ContinueWords) :
+      record_q.base_slot + win_slot_t'(ContinueWords);
+  assign reload_slot_p2 = free_slot_p2 >= win_slot_t'(lead_p2) ?
+      free_slot_p2 - win_slot_t'(lead_p2) :
+      free_slot_p2 + win_slot_t'(WinSlots) - win_slot_t'(lead_p2);
 
   always_comb begin
     plan_p2.continues = record_q.valid &&
@@ -264,23 +277,20 @@ module alt_me_ctu_ctrl
         {1'b0, record_q.ctu_x} + 1'b1 == {1'b0, desc_p2_q.ctu_x};
     plan_p2.ctu_stripe = stripe_t'(ctu_stripe_p2);
     plan_p2.base_stripe = stripe_t'(ctu_stripe_p2) - stripe_t'(WinLeftWords);
-    plan_p2.base_slot = base_slot_p2;
+    plan_p2.base_slot = plan_p2.continues ? next_slot_p2 : reload_slot_p2;
+    plan_p2.first_slot = free_slot_p2;
     plan_p2.current_last_column = current_span_p2 >= stripe_t'(CurrentColumns - 1) ?
         2'(CurrentColumns - 1) : current_span_p2[1:0];
-    plan_p2.win_mask = win_mask_wide_p2[WinSlots-1:0] | win_mask_wide_p2[2*WinSlots-1:WinSlots];
 
     // a reload writes the stripes inside the picture first, so the edge samples are captured
     // before the padded stripes need them
     if (plan_p2.continues) begin
       plan_p2.first_stripe = stripe_t'(ctu_stripe_p2) + stripe_t'(WinWords - WinLeftWords -
                                                                    ContinueWords);
-      plan_p2.first_slot = slot_of(ctu_stripe_p2 + 10'(WinWords - WinLeftWords - ContinueWords));
     end else if (plan_p2.base_stripe < 0) begin
       plan_p2.first_stripe = '0;
-      plan_p2.first_slot   = '0;
     end else begin
       plan_p2.first_stripe = plan_p2.base_stripe;
-      plan_p2.first_slot   = base_slot_p2;
     end
   end
 
@@ -288,27 +298,44 @@ module alt_me_ctu_ctrl
     if (load_p3) plan_p3_q <= plan_p2;
   end
 
-  // issue
-  assign window_free = !slot_busy_q[!slot_next_q] ||
-      (slot_started_q[!slot_next_q] && win_pending_q[!slot_next_q] == '0);
+  // issue, the slot of the ctu before the one in issue is the other slot
+  assign window_free = !slot_busy_q[!issue_slot_q] ||
+      (slot_started_q[!issue_slot_q] && win_pending_q[!issue_slot_q] == '0);
   assign begin_bad = issue_state_q == IssueIdle && valid_p3_q && desc_p3_q.bad && order_in_ready;
+  // a ctu begins with the command register empty, so a reload's last window command never waits
+  // there while the next ctu begins
   assign begin_fetch = issue_state_q == IssueIdle && valid_p3_q && !desc_p3_q.bad &&
-      order_in_ready && !slot_busy_q[slot_next_q] && (plan_p3_q.continues || window_free);
+      order_in_ready && !slot_busy_q[slot_next_q] && cmd_room;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      previous_free <= 1'b0;
+    end else begin
+      previous_free <= issue_state_q == IssueHold && window_free;
+    end
+  end
+
+  assign issue_window = issue_state_q == IssueWindow || issue_state_q == IssueRest;
   assign cmd_room = !ctrl_fetch_cmd_valid || fetch_ctrl_cmd_ready;
-  assign cmd_load = (issue_state_q == IssueWindow || issue_state_q == IssueCurrent) && cmd_room &&
-      track_in_ready;
+  assign cmd_load = (issue_window || issue_state_q == IssueCurrent) && cmd_room && track_in_ready;
   assign issue_wrap = issue_stripe_q == plan_p3_q.base_stripe + stripe_t'(WinWords - 1);
   assign issue_last_current = issue_column_q == plan_p3_q.current_last_column;
-  assign consume_p3 = begin_bad ||
-      (cmd_load && issue_state_q == IssueCurrent && issue_last_current);
+  assign issue_final = issue_state_q == IssueRest ? issue_left_q == '0 :
+      issue_state_q == IssueCurrent && issue_last_current && plan_p3_q.continues;
+  assign consume_p3 = begin_bad || (cmd_load && issue_final);
 
   always_comb begin
     issue_state_d = issue_state_q;
     case (issue_state_q)
       IssueIdle: if (begin_fetch) issue_state_d = IssueWindow;
       IssueWindow: if (cmd_load && issue_left_q == '0) issue_state_d = IssueCurrent;
-      IssueCurrent: if (cmd_load && issue_last_current) issue_state_d = IssueIdle;
+      IssueCurrent: begin
+        if (cmd_load && issue_last_current) begin
+          issue_state_d = plan_p3_q.continues ? IssueIdle : IssueHold;
+        end
+      end
+      IssueHold: if (previous_free) issue_state_d = IssueRest;
+      IssueRest: if (cmd_load && issue_left_q == '0) issue_state_d = IssueIdle;
       default: issue_state_d = IssueIdle;
     endcase
   end
@@ -339,8 +366,10 @@ module alt_me_ctu_ctrl
     end else if (begin_fetch) begin
       issue_stripe_q <= plan_p3_q.first_stripe;
       issue_dest_q   <= plan_p3_q.first_slot;
-      issue_left_q   <= plan_p3_q.continues ? 4'(ContinueWords - 1) : 4'(WinWords - 1);
-    end else if (cmd_load && issue_state_q == IssueWindow) begin
+      issue_left_q   <= 4'(ContinueWords - 1);
+    end else if (issue_state_q == IssueHold) begin
+      issue_left_q <= 4'(WinWords - ContinueWords - 1);
+    end else if (cmd_load && issue_window) begin
       issue_left_q <= issue_left_q - 1'b1;
       if (issue_wrap) begin
         issue_stripe_q <= plan_p3_q.base_stripe;
@@ -373,6 +402,7 @@ module alt_me_ctu_ctrl
       record_q.bitdepth10 <= desc_p3_q.mode.bitdepth10;
       record_q.ctu_x <= desc_p3_q.ctu_x;
       record_q.ctu_y <= desc_p3_q.ctu_y;
+      record_q.base_slot <= plan_p3_q.base_slot;
     end
   end
 
@@ -385,7 +415,7 @@ module alt_me_ctu_ctrl
     cmd_next.bitdepth10 = desc_p3_q.mode.bitdepth10;
     track_next = '0;
     track_next.slot = issue_slot_q;
-    if (issue_state_q == IssueWindow) begin
+    if (issue_window) begin
       cmd_next.kind   = FetchWindow;
       cmd_next.stripe = issue_stripe_q;
       cmd_next.dest   = issue_dest_q;
@@ -393,6 +423,7 @@ module alt_me_ctu_ctrl
       cmd_next.base   = desc_p3_q.picture.ref_base;
       track_next.kind = FetchWindow;
       track_next.dest = issue_dest_q;
+      track_next.last = issue_final;
     end else begin
       cmd_next.kind = FetchCurrent;
       cmd_next.stripe = plan_p3_q.ctu_stripe + stripe_t'(issue_column_q);
@@ -402,7 +433,7 @@ module alt_me_ctu_ctrl
       track_next.kind = FetchCurrent;
       track_next.dest = WinSlotWidth'({issue_slot_q, issue_column_q});
       track_next.first = issue_column_q == '0;
-      track_next.last = issue_last_current;
+      track_next.last = issue_final;
     end
   end
 
@@ -530,6 +561,8 @@ module alt_me_ctu_ctrl
     end
   end
 
+  assign win_mask_wide_p3 = {WinSlots'(0), WinSlots'((1 << WinWords) - 1)} << plan_p3_q.base_slot;
+
   always_comb begin
     slot_job_next.engine.slot = slot_next_q;
     slot_job_next.engine.ctu_x = desc_p3_q.ctu_x;
@@ -543,7 +576,8 @@ module alt_me_ctu_ctrl
     slot_job_next.engine.search = search_p3;
     slot_job_next.sizes = desc_p3_q.mode.sizes;
     slot_job_next.in_picture = inside_p3;
-    slot_job_next.win_mask = plan_p3_q.win_mask;
+    slot_job_next.win_mask = win_mask_wide_p3[WinSlots-1:0] |
+        win_mask_wide_p3[2*WinSlots-1:WinSlots];
   end
 
   // descriptor order, a bad descriptor waits behind every earlier fetched ctu

@@ -118,12 +118,14 @@ module alt_me_win_store
 
     // a fill gives each bank the row of its residue and that row's sample in every column
     if (PeriodBits > FillBits) begin : g_fill_half
-      assign write_fill_hit = write_s1.row[PeriodBits-1:FillBits] == BankResidue[PeriodBits-1:FillBits];
+      assign write_fill_hit =
+          write_s1.row[PeriodBits-1:FillBits] == BankResidue[PeriodBits-1:FillBits];
     end else begin : g_fill_all
       assign write_fill_hit = 1'b1;
     end
     assign write_fill_row = {write_s1.row[WinRowWidth-1:FillBits], BankResidue[FillBits-1:0]};
-    assign write_fill_data = {WordSamples{write_s1.data[0][(bank%FillRows)*SampleWidth+:SampleWidth]}};
+    assign write_fill_data =
+        {WordSamples{write_s1.data[0][(bank%FillRows)*SampleWidth+:SampleWidth]}};
 
     assign write_row = write_s1.fill ? write_fill_row :
         write_lane0_hit ? write_s1.row : write_next_row_s1;
@@ -131,7 +133,8 @@ module alt_me_win_store
         write_lane0_hit ? write_s1.data[0] : write_s1.data[1];
     assign write_row_held = row_held(write_row);
     assign write_hit = write_valid_s1 && write_row_held &&
-        (write_s1.fill ? write_s1.lane_valid[0] && write_fill_hit : write_lane0_hit || write_lane1_hit);
+        (write_s1.fill ? write_s1.lane_valid[0] && write_fill_hit :
+         write_lane0_hit || write_lane1_hit);
     assign write_sub = SlotSub[write_s1.slot];
     assign write_bank_row = bank_row(write_row[WinRowWidth-1:PeriodBits]);
     assign write_addr = addr_t'(write_bank_row * SubSlots) + addr_t'(SlotIndex[write_s1.slot]);

@@ -67,6 +67,10 @@ module alt_me_ctu_ctrl_sva
   logic           [ PointerWidth-1:0] command_tail_q;
   logic           [   PointerWidth:0] command_count_q;
   logic           [              7:0] slot_writes_q        [       WinSlots];
+  logic signed    [  StripeWidth-1:0] slot_stripe_q        [       WinSlots];
+  logic signed    [  PicRowWidth-1:0] slot_row0_q          [       WinSlots];
+  logic           [     WinSlots-1:0] slot_written_q;
+  logic                               start_placed;
   logic           [              7:0] half_writes_q        [          Slots];
 
   logic           [             31:0] start_count_q;
@@ -148,7 +152,14 @@ module alt_me_ctu_ctrl_sva
       command_count_q <= '0;
       for (int slot = 0; slot < WinSlots; slot++) slot_writes_q[slot] <= '0;
       for (int half = 0; half < Slots; half++) half_writes_q[half] <= '0;
+      slot_written_q <= '0;
     end else begin
+      if (command_accept && ctrl_fetch_cmd.kind == FetchWindow &&
+          ctrl_fetch_cmd.dest < WinSlotWidth'(WinSlots)) begin
+        slot_stripe_q[ctrl_fetch_cmd.dest] <= ctrl_fetch_cmd.stripe;
+        slot_row0_q[ctrl_fetch_cmd.dest] <= ctrl_fetch_cmd.row0;
+        slot_written_q[ctrl_fetch_cmd.dest] <= 1'b1;
+      end
       if (command_accept) begin
         command_kind_q[command_tail_q] <= ctrl_fetch_cmd.kind;
         command_dest_q[command_tail_q] <= ctrl_fetch_cmd.dest;
@@ -231,12 +242,26 @@ module alt_me_ctu_ctrl_sva
   assert property (ctrl_fetch_cmd_valid && ctrl_fetch_cmd.kind == FetchWindow |->
                    ctrl_fetch_cmd.dest < WinSlotWidth'(WinSlots));
 
-  a_window_dest_is_stripe :
-  assert property (ctrl_fetch_cmd_valid && ctrl_fetch_cmd.kind == FetchWindow |->
-                   int'(ctrl_fetch_cmd.dest) ==
-                   ((int'($signed(
-      ctrl_fetch_cmd.stripe
-  )) % SlotCount) + SlotCount) % SlotCount);
+  // a started ctu finds stripe 4 * ctu_x - 5 + i of its rows in slot win_base_slot + i
+  always_comb begin
+    start_placed = 1'b1;
+    for (int word = 0; word < WinWords; word++) begin
+      int slot;
+      slot = (int'(ctrl_eng_job.win_base_slot) + word) % SlotCount;
+      if (!slot_written_q[slot] ||
+          int'(slot_stripe_q[slot]) != 4 * int'(ctrl_eng_job.ctu_x) - WinLeftWords + word ||
+          int'(slot_row0_q[slot]) != 64 * int'(ctrl_eng_job.ctu_y) - WinTopMargin) begin
+        start_placed = 1'b0;
+      end
+    end
+  end
+
+  a_start_window_placed :
+  assert property (ctrl_eng_start_valid && ctrl_eng_job.win_base_slot < WinSlotWidth'(WinSlots)
+                   |-> start_placed);
+
+  a_start_base_range :
+  assert property (ctrl_eng_start_valid |-> ctrl_eng_job.win_base_slot < WinSlotWidth'(WinSlots));
 
   // a window slot is never written while a started ctu still reads it
   a_window_write_free :
@@ -309,6 +334,13 @@ module alt_me_ctu_ctrl_sva
 
   c_write_while_searching :
   cover property (command_accept && window_in_use != '0);
+
+  // the first stripes of a new row are written while the last ctu of the row before still reads
+  c_reload_while_held :
+  cover property (command_accept && ctrl_fetch_cmd.kind == FetchWindow && window_in_use != '0 &&
+                  release_pending_q[!start_count_q[0]] != '0 &&
+                  int'(ctrl_fetch_cmd.row0) !=
+                  64 * int'(start_y_q[!start_count_q[0]]) - WinTopMargin);
 
 endmodule
 

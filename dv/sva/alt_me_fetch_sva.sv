@@ -173,7 +173,8 @@ module alt_me_fetch_sva
 
   a_win_fill_shape :
   assert property (fetch_win_wr_valid && fetch_win_wr.fill |->
-                   fetch_win_wr.row % WinRowWidth'(FillRows) == '0 && fetch_win_wr.lane_valid == 2'b01);
+                   fetch_win_wr.row % WinRowWidth'(FillRows) == '0 &&
+                   fetch_win_wr.lane_valid == 2'b01);
 
   a_cur_write_range :
   assert property (fetch_cur_wr_valid |-> fetch_cur_wr.lane_valid[0] &&

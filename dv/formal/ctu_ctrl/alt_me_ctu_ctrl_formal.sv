@@ -373,8 +373,8 @@ module alt_me_ctu_ctrl_formal
   always_comb begin
     assume (!regs_ctrl_stop && fetch_ctrl_cmd_ready);
     assume (fetch_ctrl_done_valid == command_accept_q);
-    assume (desc_width8 == 6'd32 && desc_height8 == 5'd8 && desc_ctu_y == '0);
-    assume (!desc_ref_page && !desc_bitdepth10 && desc_ctu_x == pop_seq[2:0]);
+    assume (desc_width8 == 6'd16 && desc_height8 == 5'd8 && desc_ctu_y == '0);
+    assume (!desc_ref_page && !desc_bitdepth10 && desc_ctu_x == 3'(pop_seq[0]));
   end
 `endif
 
@@ -437,8 +437,9 @@ module alt_me_ctu_ctrl_formal
     return WinSlotWidth'(rest);
   endfunction
 
-  function automatic logic [WinSlotWidth-1:0] base_of(input logic [CtuIndexWidth-1:0] ctu_x);
-    return slot_of(10'({ctu_x, 2'b0}) + 10'(WinSlots - WinLeftWords));
+  // left-padded stripes of a window, which a reload fetches last
+  function automatic logic [3:0] lead_of(input logic [CtuIndexWidth-1:0] ctu_x);
+    return ctu_x == '0 ? 4'(WinLeftWords) : ctu_x == CtuIndexWidth'(1) ? 4'(WinLeftWords - 4) : '0;
   endfunction
 
   // a descriptor as the wrapper drives it
@@ -460,6 +461,9 @@ module alt_me_ctu_ctrl_formal
   logic           [             2:0] order_count;
   logic           [             4:0] track_count;
   logic                              issuing;
+  logic                              early_state;
+  logic                              between_state;
+  logic                              rest_state;
   logic                              in_window_state;
   logic                              older;
   logic                              latest;
@@ -476,14 +480,15 @@ module alt_me_ctu_ctrl_formal
   logic                              older_released;
   logic                              older_reading;
   win_slot_mask_t                    older_window;
-  win_slot_mask_t                    latest_new;
-  win_slot_mask_t                    plan_new;
   logic                              command_window;
 
   assign order_count = u_ctrl.u_order.count;
   assign track_count = u_ctrl.u_fetch_track.count;
-  assign issuing = u_ctrl.issue_state_q != 2'd0;
-  assign in_window_state = u_ctrl.issue_state_q == 2'd1;
+  assign issuing = u_ctrl.issue_state_q != 3'd0;
+  assign early_state = u_ctrl.issue_state_q == 3'd1;
+  assign between_state = u_ctrl.issue_state_q == 3'd2 || u_ctrl.issue_state_q == 3'd3;
+  assign rest_state = u_ctrl.issue_state_q == 3'd4;
+  assign in_window_state = early_state || rest_state;
   assign latest = !u_ctrl.slot_next_q;
   assign older = u_ctrl.slot_next_q;
   assign older_job = u_ctrl.slot_job_q[older].engine;
@@ -497,18 +502,8 @@ module alt_me_ctu_ctrl_formal
   assign plan_first_stripe = u_ctrl.plan_p3_q.first_stripe;
   assign command_window = ctrl_fetch_cmd_valid && ctrl_fetch_cmd.kind == FetchWindow;
 
-  // the four slots a continuing ctu writes are those its window adds to its neighbour's
+  // while the older ctu reads its window, the latest writes only the four slots outside it
   assign older_window = window_slots(older_job.win_base_slot);
-  assign latest_new = window_slots(
-      latest_job.win_base_slot
-  ) & ~window_slots(
-      slot_of(10'(latest_job.win_base_slot) + 10'(WinWords))
-  );
-  assign plan_new = window_slots(
-      plan_base_slot
-  ) & ~window_slots(
-      slot_of(10'(plan_base_slot) + 10'(WinWords))
-  );
 
   assign older_busy = u_ctrl.slot_busy_q[older];
   assign older_released = u_ctrl.slot_started_q[older] && u_ctrl.win_pending_q[older] == '0;
@@ -643,24 +638,26 @@ module alt_me_ctu_ctrl_formal
       assert (!(u_ctrl.slot_busy_q[latest] && !issuing && !u_ctrl.slot_fetched_q[latest] &&
                 !u_ctrl.slot_started_q[latest]) || track_last[latest]);
       a_older_job :
-      assert (!older_busy || (older_job.win_base_slot == base_of(
-          older_job.ctu_x
-      ) && older_job.ctu_x[CtuIndexWidth-1:3] == '0 && older_job.slot == older &&
-          older_job.lambda[LambdaWidth-1:SeqWidth] == '0));
+      assert (!older_busy || (older_job.win_base_slot < WinSlotWidth'(WinSlots) &&
+                              older_job.ctu_x[CtuIndexWidth-1:3] == '0 && older_job.slot == older &&
+                              older_job.lambda[LambdaWidth-1:SeqWidth] == '0));
       a_latest_job :
-      assert (!u_ctrl.slot_busy_q[latest] || (latest_job.win_base_slot == base_of(
-          latest_job.ctu_x
-      ) && latest_job.ctu_x[CtuIndexWidth-1:3] == '0 && latest_job.slot == latest &&
+      assert (!u_ctrl.slot_busy_q[latest] || (latest_job.win_base_slot < WinSlotWidth'(WinSlots) &&
+          latest_job.ctu_x[CtuIndexWidth-1:3] == '0 && latest_job.slot == latest &&
           latest_job.lambda[LambdaWidth-1:SeqWidth] == '0));
       a_latest_record :
       assert (!u_ctrl.slot_busy_q[latest] || (u_ctrl.record_q.valid &&
                                               u_ctrl.record_q.ctu_x == latest_job.ctu_x));
       a_record_shape :
       assert (!u_ctrl.record_q.valid || u_ctrl.record_q.ctu_x[CtuIndexWidth-1:3] == '0);
-      a_older_held : assert (!older_reading || latest_job.ctu_x == older_job.ctu_x + 1'b1);
+      a_record_base :
+      assert (u_ctrl.record_q.base_slot < WinSlotWidth'(WinSlots) && (!u_ctrl.record_q.valid ||
+          u_ctrl.record_q.base_slot == latest_job.win_base_slot));
 
       // the ctu in issue and its plan
-      a_issue_state : assert (u_ctrl.issue_state_q != 2'd3);
+      a_issue_state : assert (u_ctrl.issue_state_q <= 3'd4);
+      a_issue_slot_latest :
+      assert (!(issuing || u_ctrl.previous_free) || u_ctrl.issue_slot_q == latest);
       a_issuing_p3 :
       assert (!issuing || (u_ctrl.valid_p3_q && !issue_desc.bad && order_count != '0 &&
           !order_entry[3'(order_count-1)].bad &&
@@ -674,21 +671,48 @@ module alt_me_ctu_ctrl_formal
       assert (!issuing || (u_ctrl.record_q.ctu_x == issue_desc.ctu_x &&
                            latest_job.ctu_x == issue_desc.ctu_x));
       a_plan :
-      assert (!u_ctrl.valid_p3_q || issue_desc.bad || (plan_base_slot == base_of(
-          issue_desc.ctu_x
-      ) && plan_ctu_stripe == StripeWidth'({issue_desc.ctu_x, 2'b0}) &&
+      assert (!u_ctrl.valid_p3_q || issue_desc.bad || (plan_base_slot < WinSlotWidth'(WinSlots) &&
+          plan_ctu_stripe == StripeWidth'({issue_desc.ctu_x, 2'b0}) &&
           plan_base_stripe == plan_ctu_stripe - StripeWidth'(WinLeftWords)));
       a_plan_first :
       assert (!u_ctrl.valid_p3_q || issue_desc.bad || (plan_continues ? plan_first_slot == slot_of(
           10'(plan_base_slot) + 10'(WinWords - 4)
       ) && plan_first_stripe == plan_ctu_stripe + StripeWidth'(WinWords - WinLeftWords - 4) :
-          plan_first_slot == (issue_desc.ctu_x <= 7'd1 ? '0 : plan_base_slot)));
+          plan_first_slot == slot_of(
+          10'(plan_base_slot) + 10'(lead_of(issue_desc.ctu_x))
+      ) && plan_first_stripe == plan_base_stripe + StripeWidth'(lead_of(
+          issue_desc.ctu_x
+      ))));
+
+      // every ctu first writes the four slots after the window recorded before it began
+      a_plan_record :
+      assert (!u_ctrl.valid_p3_q || issue_desc.bad || (issuing ?
+          u_ctrl.record_q.base_slot == plan_base_slot &&
+          (!older_busy || plan_first_slot == slot_of(
+          10'(older_job.win_base_slot) + 10'(WinWords)
+      )) : plan_first_slot == slot_of(
+          10'(u_ctrl.record_q.base_slot) + 10'(WinWords)
+      )));
       a_plan_continues :
       assert (!u_ctrl.valid_p3_q || issue_desc.bad || !plan_continues || (issuing ?
           !older_busy || older_job.ctu_x + 1'b1 == issue_desc.ctu_x :
           u_ctrl.record_q.valid && u_ctrl.record_q.ctu_x + 1'b1 == issue_desc.ctu_x));
-      a_plan_reload : assert (!issuing || plan_continues || !older_busy || older_released);
+      a_plan_reload : assert (!rest_state || plan_continues || !older_busy || older_released);
+      a_previous_free : assert (!u_ctrl.previous_free || !older_busy || older_released);
+      a_continue_states : assert (!plan_continues || !(rest_state || u_ctrl.issue_state_q == 3'd3));
       a_issue_dest : assert (!in_window_state || u_ctrl.issue_dest_q < WinSlotWidth'(WinSlots));
+      a_issue_early :
+      assert (!(early_state && !plan_continues) || (u_ctrl.issue_left_q <= 4'd3 &&
+          u_ctrl.issue_stripe_q == plan_first_stripe + StripeWidth'(3) -
+          StripeWidth'(u_ctrl.issue_left_q) && u_ctrl.issue_dest_q ==
+          slot_of(
+          10'(plan_first_slot) + 10'd3 - 10'(u_ctrl.issue_left_q)
+      )));
+      a_issue_between :
+      assert (!(between_state && !plan_continues) || (u_ctrl.issue_stripe_q == plan_first_stripe +
+          StripeWidth'(4) && u_ctrl.issue_dest_q == slot_of(
+          10'(plan_first_slot) + 10'd4
+      )));
       a_issue_continue :
       assert (!(in_window_state && plan_continues) || (u_ctrl.issue_left_q <= 4'd3 &&
           u_ctrl.issue_stripe_q == plan_ctu_stripe + StripeWidth'(WinWords - WinLeftWords - 1) -
@@ -698,7 +722,8 @@ module alt_me_ctu_ctrl_formal
       )));
       a_command_dest : assert (!command_window || ctrl_fetch_cmd.dest < WinSlotWidth'(WinSlots));
       a_command_window :
-      assert (!command_window || (issuing && (!plan_continues || plan_new[ctrl_fetch_cmd.dest])));
+      assert (!command_window || !older_reading || (issuing && !rest_state &&
+                                                    !older_window[ctrl_fetch_cmd.dest]));
 
       // commands in flight
       a_watch_offered :
@@ -797,8 +822,16 @@ module alt_me_ctu_ctrl_formal
         assert (this_entry.kind != FetchWindow || this_entry.dest < WinSlotWidth'(WinSlots));
         a_track_new :
         assert (!(this_entry.kind == FetchWindow && this_entry.slot == latest && older_reading) ||
-            (latest_new[this_entry.dest] && !older_window[this_entry.dest]));
+            !older_window[this_entry.dest]);
       end
+    end
+  end
+
+  // a reload writes its first stripes while the ctu before it still reads its window
+  always_comb begin
+    if (rst_n) begin
+      c_reload_early :
+      cover (command_window && window_held != '0 && early_state && !plan_continues);
     end
   end
 

@@ -12,6 +12,7 @@ module alt_me_ctu_ctrl_tb #(
     bit continues;
     me_desc_t desc;
     int slot;
+    int base;
     int commands_total;
     int commands_done;
     int first_offer_edge;
@@ -27,7 +28,7 @@ module alt_me_ctu_ctrl_tb #(
 
   typedef struct {
     int k;
-    bit flexible;
+    bit rest;
     int column;
     me_fetch_cmd_t cmd;
   } expected_command_t;
@@ -36,6 +37,7 @@ module alt_me_ctu_ctrl_tb #(
     int k;
     fetch_kind_e kind;
     int stripe;
+    int dest;
     int column;
     bit error;
     int due;
@@ -169,6 +171,7 @@ module alt_me_ctu_ctrl_tb #(
   int part_ready_percent = 70;
   int part_delay_max = 10;
   int error_percent = 0;
+  int held_ctu = -1;
   bit error_plan[string];
 
   // checking
@@ -191,6 +194,7 @@ module alt_me_ctu_ctrl_tb #(
   accepted_command_t accepted_q[$];
   bit record_valid;
   me_desc_t record_desc;
+  int record_base;
   int start_count;
   bit offer_checked;
   bit poison_window[WinSlots];
@@ -208,6 +212,8 @@ module alt_me_ctu_ctrl_tb #(
   bit continue_by_tag[int];
   int overlap_count;
   int reload_wait_count;
+  int reload_overlap_count;
+  int hold_count;
   int irq_clear_with_event_count;
   int push_with_pop_count;
   int push_count;
@@ -234,6 +240,7 @@ module alt_me_ctu_ctrl_tb #(
     command_expect_q.delete();
     accepted_q.delete();
     record_valid  = 1'b0;
+    record_base   = 0;
     start_count   = 0;
     offer_checked = 1'b0;
     for (int engine = 0; engine < Engines; engine++) begin
@@ -370,43 +377,65 @@ module alt_me_ctu_ctrl_tb #(
           end
         end
       end
-      record_valid = 1'b1;
-      record_desc = desc;
-      ctu.commands_total = 0;
-      expected.k = k;
-      expected.column = 0;
-      if (ctu.continues) begin
-        for (int stripe = x16 + 5; stripe <= x16 + 8; stripe++) begin
-          expected.flexible = 1'b0;
-          expected.cmd = plan_command(desc, FetchWindow, stripe, floor_mod(stripe, WinSlots));
+      // Window stripe 4 * ctu_x - 5 + i goes to slot base + i. Both kinds of ctu first write
+      // the four slots after the recorded window, a reload by rotating its window so that its
+      // first stripe read from memory lands there.
+      begin
+        int lead;
+        int order[$];
+        order.delete();
+        lead = x16 - 5 < 0 ? 5 - x16 : 0;
+        if (ctu.continues) ctu.base = floor_mod(record_base + 4, WinSlots);
+        else ctu.base = floor_mod(record_base + WinWords - lead, WinSlots);
+        // a reload goes round the window from its first stripe inside the picture
+        if (ctu.continues) begin
+          for (int stripe = x16 + 5; stripe <= x16 + 8; stripe++) order.push_back(stripe);
+        end else begin
+          for (int word = 0; word < WinWords; word++) begin
+            order.push_back(x16 - 5 + (lead + word) % WinWords);
+          end
+        end
+        record_valid = 1'b1;
+        record_desc = desc;
+        record_base = ctu.base;
+        ctu.commands_total = 0;
+        expected.k = k;
+        expected.column = 0;
+        foreach (order[index]) begin
+          if (index == 4) begin
+            for (int column = 0; column < 4; column++) begin
+              if (x16 + column <= last_stripe) begin
+                expected.rest = 1'b0;
+                expected.column = column;
+                expected.cmd =
+                    plan_command(desc, FetchCurrent, x16 + column, 4 * ctu.slot + column);
+                command_expect_q.push_back(expected);
+                ctu.commands_total++;
+              end
+            end
+          end
+          expected.rest = index >= 4;
+          expected.column = 0;
+          expected.cmd = plan_command(
+              desc,
+              FetchWindow,
+              order[index],
+              floor_mod(
+                  ctu.base + order[index] - (x16 - 5), WinSlots)
+          );
           command_expect_q.push_back(expected);
           ctu.commands_total++;
         end
-      end else begin
-        for (int stripe = x16 - 5; stripe <= x16 + 8; stripe++) begin
-          if (stripe >= 0 && stripe <= last_stripe) begin
-            expected.flexible = 1'b0;
-            expected.cmd = plan_command(desc, FetchWindow, stripe, floor_mod(stripe, WinSlots));
-            command_expect_q.push_back(expected);
-            ctu.commands_total++;
+        if (order.size() == 4) begin
+          for (int column = 0; column < 4; column++) begin
+            if (x16 + column <= last_stripe) begin
+              expected.rest = 1'b0;
+              expected.column = column;
+              expected.cmd = plan_command(desc, FetchCurrent, x16 + column, 4 * ctu.slot + column);
+              command_expect_q.push_back(expected);
+              ctu.commands_total++;
+            end
           end
-        end
-        for (int stripe = x16 - 5; stripe <= x16 + 8; stripe++) begin
-          if (stripe < 0 || stripe > last_stripe) begin
-            expected.flexible = 1'b1;
-            expected.cmd = plan_command(desc, FetchWindow, stripe, floor_mod(stripe, WinSlots));
-            command_expect_q.push_back(expected);
-            ctu.commands_total++;
-          end
-        end
-      end
-      for (int column = 0; column < 4; column++) begin
-        if (x16 + column <= last_stripe) begin
-          expected.flexible = 1'b0;
-          expected.column = column;
-          expected.cmd = plan_command(desc, FetchCurrent, x16 + column, 4 * ctu.slot + column);
-          command_expect_q.push_back(expected);
-          ctu.commands_total++;
         end
       end
       ctu.commands_done = 0;
@@ -435,13 +464,7 @@ module alt_me_ctu_ctrl_tb #(
 
   function automatic int find_expected_command(input me_fetch_cmd_t seen);
     if (command_expect_q.size() == 0) return -1;
-    if (!command_expect_q[0].flexible) return match_command(seen, command_expect_q[0].cmd) ? 0 : -1;
-    for (int index = 0; index < command_expect_q.size(); index++) begin
-      if (!command_expect_q[index].flexible) break;
-      if (command_expect_q[index].k != command_expect_q[0].k) break;
-      if (match_command(seen, command_expect_q[index].cmd)) return index;
-    end
-    return -1;
+    return match_command(seen, command_expect_q[0].cmd) ? 0 : -1;
   endfunction
 
   function automatic void check_command_offer(input me_fetch_cmd_t seen);
@@ -472,6 +495,53 @@ module alt_me_ctu_ctrl_tb #(
       return;
     end
     k = command_expect_q[index].k;
+
+    // no window slot is written while an earlier fetched ctu may still read it
+    if (seen.kind == FetchWindow) begin
+      for (int older = 0; older < k; older++) begin
+        bit holding;
+        holding = 1'b0;
+        for (int engine = 0; engine < Engines; engine++) begin
+          if (EnginesPresent[engine] && !(ctus[older].release_edge[engine] >= 0 &&
+                                          ctus[older].release_edge[engine] < edge_count)) begin
+            holding = 1'b1;
+          end
+        end
+        if (holding && floor_mod(int'(seen.dest) - ctus[older].base, WinSlots) < WinWords) begin
+          fail($sformatf(
+               "window stripe %0d of ctu %0d (tag %0d) offered to slot %0d, still read by ctu %0d",
+               $signed(
+                   seen.stripe
+               ),
+               k,
+               ctus[k].tag,
+               seen.dest,
+               older
+               ));
+        end
+        if (holding && older == k - 1 && !ctus[k].continues) reload_overlap_count++;
+      end
+    end
+
+    // the rest of a reload waits until every engine released the window of k - 1
+    if (command_expect_q[index].rest && k >= 1) begin
+      for (int engine = 0; engine < Engines; engine++) begin
+        if (EnginesPresent[engine] && !(ctus[k-1].release_edge[engine] >= 0 &&
+                                        ctus[k-1].release_edge[engine] < edge_count)) begin
+          fail($sformatf(
+               "stripe %0d of reload %0d (tag %0d) before engine %0d released ctu %0d",
+               $signed(
+                   seen.stripe
+               ),
+               k,
+               ctus[k].tag,
+               engine,
+               k - 1
+               ));
+        end
+      end
+    end
+
     if (ctus[k].first_offer_edge >= 0) return;
     ctus[k].first_offer_edge = edge_count;
 
@@ -484,13 +554,8 @@ module alt_me_ctu_ctrl_tb #(
       for (int engine = 0; engine < Engines; engine++) begin
         if (EnginesPresent[engine] && !(ctus[k-1].release_edge[engine] >= 0 &&
                                         ctus[k-1].release_edge[engine] < edge_count)) begin
-          fail($sformatf(
-               "reload of ctu %0d (tag %0d) before engine %0d released ctu %0d",
-               k,
-               ctus[k].tag,
-               engine,
-               k - 1
-               ));
+          hold_count++;
+          break;
         end
       end
     end
@@ -514,6 +579,7 @@ module alt_me_ctu_ctrl_tb #(
     accepted.k = command_expect_q[index].k;
     accepted.kind = seen.kind;
     accepted.stripe = int'($signed(seen.stripe));
+    accepted.dest = int'(seen.dest);
     accepted.column = command_expect_q[index].column;
     accepted.error = error_plan.exists(
         $sformatf("%0d:%0d:%0d", ctus[accepted.k].tag, seen.kind, accepted.stripe)) ||
@@ -535,7 +601,7 @@ module alt_me_ctu_ctrl_tb #(
     end
     done = accepted_q.pop_front();
     k = done.k;
-    if (done.kind == FetchWindow) poison_window[floor_mod(done.stripe, WinSlots)] = done.error;
+    if (done.kind == FetchWindow) poison_window[done.dest] = done.error;
     else poison_current[ctus[k].slot][done.column] = done.error;
     ctus[k].commands_done++;
     if (ctus[k].commands_done == ctus[k].commands_total) begin
@@ -545,8 +611,8 @@ module alt_me_ctu_ctrl_tb #(
       x16 = 4 * int'(ctus[k].desc.ctu_x);
       last_stripe = (int'(ctus[k].desc.picture.width) + 15) / 16 - 1;
       flag = 1'b0;
-      for (int stripe = x16 - 5; stripe <= x16 + 8; stripe++) begin
-        flag |= poison_window[floor_mod(stripe, WinSlots)];
+      for (int word = 0; word < WinWords; word++) begin
+        flag |= poison_window[floor_mod(ctus[k].base+word, WinSlots)];
       end
       for (int column = 0; column < 4; column++) begin
         if (x16 + column <= last_stripe) flag |= poison_current[ctus[k].slot][column];
@@ -573,7 +639,7 @@ module alt_me_ctu_ctrl_tb #(
     expected.slot = 1'(ctus[k].slot);
     expected.ctu_x = ctus[k].desc.ctu_x;
     expected.ctu_y = ctus[k].desc.ctu_y;
-    expected.win_base_slot = WinSlotWidth'(floor_mod(4 * int'(ctus[k].desc.ctu_x) - 5, WinSlots));
+    expected.win_base_slot = WinSlotWidth'(ctus[k].base);
     expected.lambda = ctus[k].desc.lambda;
     expected.mvp_x = ctus[k].desc.mvp_x;
     expected.mvp_y = ctus[k].desc.mvp_y;
@@ -902,6 +968,20 @@ module alt_me_ctu_ctrl_tb #(
     release_slot = '0;
     done_valid = '0;
     done_slot = '0;
+
+    // engines can be told to keep one ctu's window
+    for (int engine = 0; engine < Engines; engine++) begin
+      foreach (engine_jobs[engine][index]) begin
+        if (engine_jobs[engine][index].k == held_ctu &&
+            engine_jobs[engine][index].release_edge <= edge_count + 1) begin
+          engine_jobs[engine][index].release_edge = edge_count + 2;
+          if (engine_jobs[engine][index].done_edge < edge_count + 2) begin
+            engine_jobs[engine][index].done_edge = edge_count + 2;
+          end
+        end
+      end
+    end
+
     for (int engine = 0; engine < Engines; engine++) begin
       for (int index = 0; index < engine_jobs[engine].size(); index++) begin
         if (engine_jobs[engine][index].release_edge == edge_count + 1) begin
@@ -1450,13 +1530,69 @@ module alt_me_ctu_ctrl_tb #(
     push_ctu(16, 6, 1, mode_word(4'b0100));
     push_ctu(17, 0, 0);
     reload_wait_count = 0;
+    reload_overlap_count = 0;
     wait_drained();
     if (reload_wait_count < 2) fail("no reload met a window still in use");
+    if (reload_overlap_count == 0) fail("no reload wrote its first stripes during a held window");
     expect_continue(12, 1'b0);
     expect_continue(13, 1'b1);
     expect_continue(14, 1'b0);
     expect_continue(17, 1'b0);
     for (int tag = 10; tag <= 11; tag++) expect_result(tag, 1'b1, 1'b0);
+  endtask
+
+  // a fetched ctu holds its window until every engine has released it
+  function automatic bit window_held(input int k);
+    if (ctus[k].start_edge < 0) return 1'b1;
+    for (int engine = 0; engine < Engines; engine++) begin
+      if (EnginesPresent[engine] && ctus[k].release_edge[engine] < 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int commands_left(input int k);
+    int left;
+    left = 0;
+    foreach (command_expect_q[index]) if (command_expect_q[index].k == k) left++;
+    return left;
+  endfunction
+
+  // reset while a reload holds the rest of its window for the ctu before it
+  task automatic test_reset_in_split_reload();
+    picture_t picture;
+    int waited;
+    start_test("reset_in_split_reload");
+    set_speed(100, 1, 40, 20, 100, 1);
+    held_ctu = 3;
+    picture  = make_picture(256, 128, 17);
+    set_picture(picture);
+    for (int column = 0; column < 4; column++) push_ctu(column, column, 0);
+    push_ctu(4, 0, 1);
+    waited = 0;
+    while (!(ctus.size() == 5 && commands_left(
+        4
+    ) == WinWords - 4) && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 20000) fail("the reload never issued its first part");
+    wait_cycles($urandom_range(2, 20));
+    if (!window_held(3)) fail("the ctu before the reload is not holding its window");
+    if (commands_left(4) != WinWords - 4) fail("the reload did not hold the rest of its window");
+    apply_reset();
+    held_ctu = -1;
+    set_picture(picture);
+    push_ctu(10, 0, 1);
+    push_ctu(11, 1, 1);
+    push_ctu(12, 0, 0);
+    push_ctu(13, 1, 0);
+    wait_drained();
+    if (find_result(4) >= 0) fail("the ctu cut by the reset streamed out");
+    expect_continue(10, 1'b0);
+    expect_continue(11, 1'b1);
+    expect_continue(12, 1'b0);
+    expect_continue(13, 1'b1);
+    for (int tag = 10; tag <= 13; tag++) expect_result(tag, 1'b0, 1'b0);
   endtask
 
   task automatic test_read_errors();
@@ -1784,6 +1920,8 @@ module alt_me_ctu_ctrl_tb #(
     model_reset();
     overlap_count = 0;
     reload_wait_count = 0;
+    reload_overlap_count = 0;
+    hold_count = 0;
     irq_clear_with_event_count = 0;
     push_with_pop_count = 0;
     push_count = 0;
@@ -1796,6 +1934,7 @@ module alt_me_ctu_ctrl_tb #(
     test_continuation();
     test_valid_invalid_valid();
     test_invalid_before_reload();
+    test_reset_in_split_reload();
     test_read_errors();
     test_pushed_values_travel();
     test_stop_and_idle();
@@ -1807,6 +1946,8 @@ module alt_me_ctu_ctrl_tb #(
              overflow_count, results_q.size());
     $display("overlapped fetches %0d, reloads behind a held window %0d", overlap_count,
              reload_wait_count);
+    $display("reload stripes written during a held window %0d, reloads started on one %0d",
+             reload_overlap_count, hold_count);
     $display("clears meeting an event %0d, pushes meeting a pop %0d", irq_clear_with_event_count,
              push_with_pop_count);
     if (errors == 0) $display("PASS alt_me_ctu_ctrl_tb engines %b", EnginesPresent);
