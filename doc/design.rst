@@ -79,14 +79,15 @@ For the CTU at ``(X, Y)`` the window holds picture rows ``Y - 68`` to
 of every fractional candidate and the refinement block of any integer winner
 lie inside it.
 
-Stripe ``s`` (possibly negative, or beyond the last stripe of the picture) is
-held in column slot ``s mod 18`` (the non-negative remainder). The store has
-18 slots, so the 14 stripes in use and the four new stripes of the next CTU in
-the row fit at once. A read address is a window row ``w`` (0 to 199) and a
-slot column ``c`` (0 to 287): sample ``c mod 16`` of slot ``c / 16``. The
-window column ``x`` of a CTU maps to slot column
-``(16 * win_base_slot + x) mod 288`` with
-``win_base_slot = (X/16 - 5) mod 18``. A read of ``m`` samples at slot column
+Window stripe ``i`` (0 to 13) of a CTU is picture stripe ``X/16 - 5 + i``
+(possibly negative, or beyond the last stripe of the picture). The store has
+18 column slots, so the 14 stripes of one CTU and the four stripes that the
+next CTU fetches first fit at once. Window stripe ``i`` is held in slot
+``(win_base_slot + i) mod 18``, where ``win_base_slot`` is the CTU's base slot
+that the window continuation rules below assign. A read address is a window
+row ``w`` (0 to 199) and a slot column ``c`` (0 to 287): sample ``c mod 16``
+of slot ``c / 16``. The window column ``x`` of a CTU maps to slot column
+``(16 * win_base_slot + x) mod 288``. A read of ``m`` samples at slot column
 ``c`` returns columns ``c`` to ``c + m - 1``, wrapping at 288.
 
 Rows and stripes outside the picture are written with padded samples as
@@ -94,20 +95,48 @@ Rows and stripes outside the picture are written with padded samples as
 stripe costs no memory traffic. The fetcher fills it from the edge samples it
 kept when it wrote stripe 0 or the last stripe of the same window rows, so the
 job unit issues a padded stripe only after that edge stripe, with no window
-stripe of other rows in between. A reload therefore fetches the stripes inside
-the picture first, in ascending order, and the padded ones after them.
+stripe of other rows in between. Current-block stripes may come between them,
+because they keep no edge samples. A stripe read from memory is written two
+rows per store write and a padded stripe eight rows per store write, so a
+padded stripe takes 25 writes.
 
 Window continuation
 ~~~~~~~~~~~~~~~~~~~
 
 The job unit keeps a record of the window that the store holds: the picture
 registers (reference base, pitch, width, height), the bit depth, ``ctu_x``,
-``ctu_y`` and a valid bit. Reset clears it. It is written only when the
-window fetch of a CTU is issued. A CTU *continues* the window when the record
-is valid, names the same picture registers, bit depth and ``ctu_y``, and the
-CTU's ``ctu_x`` is the record's plus one. A continuing CTU fetches only its
-four new stripes ``X/16 + 5`` to ``X/16 + 8``. Every other CTU reloads all 14.
-A descriptor that fails validation never touches the record.
+``ctu_y``, the base slot and a valid bit. Reset clears it, so the base slot
+is 0 after reset. It is written only when the window fetch of a CTU begins. A
+CTU *continues* the window when the record is valid, names the same picture
+registers, bit depth and ``ctu_y``, and the CTU's ``ctu_x`` is the record's
+plus one. Every other CTU *reloads*. A descriptor that fails validation never
+touches the record.
+
+With ``R`` the base slot of the record and ``a`` the number of the CTU's
+window stripes left of the picture (5 when ``ctu_x = 0``, 1 when
+``ctu_x = 1``, otherwise 0), a CTU takes the base slot
+
+.. code-block:: none
+
+   win_base_slot = (R + 4) mod 18        continuing CTU
+   win_base_slot = (R + 14 - a) mod 18   reloading CTU
+
+Both rules put the first stripe that the CTU fetches into slot
+``(R + 14) mod 18``, so its first four stripes go to the four slots outside
+the recorded window.
+
+A continuing CTU fetches only its four new window stripes 10 to 13 (picture
+stripes ``X/16 + 5`` to ``X/16 + 8``), in ascending order. A reloading CTU
+fetches all 14 in window order from its first stripe inside the picture,
+window stripes ``a`` to 13 and then 0 to ``a - 1``. The stripes inside the
+picture come first in ascending order, then the padded stripes right of the
+picture and last those left of it, as the padded-stripe rule requires.
+
+For example, the first row of a picture that starts after reset has base
+slots 9, 13, 17, 3, 7, 11 and 15 for ``ctu_x`` 0 to 6. The reload at the start
+of the next row takes ``(15 + 14 - 5) mod 18 = 6``. Its picture stripes 0 to 3
+go to slots 11 to 14, which the last CTU of the row above (slots 15 to 10)
+does not use.
 
 CTU pipeline
 ------------
@@ -126,8 +155,13 @@ no slot and are skipped when counting ``k - 1`` and ``k - 2``.
 * The fetch of CTU ``k`` starts when slot ``k mod 2`` is free, that is when
   CTU ``k - 2`` has been streamed out. Every engine has then released
   ``k - 2``'s window and current block.
-* A reloading CTU ``k`` also waits until every engine has released the window
-  of CTU ``k - 1``, because a reload overwrites every slot.
+* The fetch issues the first four window stripes of CTU ``k``, then its
+  current block, and for a reloading CTU then its remaining ten window
+  stripes. The first four stripes go to the slots outside the window of CTU
+  ``k - 1`` and the current block to half ``k mod 2``, so neither waits for
+  CTU ``k - 1``.
+* The remaining ten stripes of a reload wait until every engine has released
+  the window of CTU ``k - 1``, because they overwrite its slots.
 * The engines get CTU ``k`` when all its fetch commands have completed. An
   engine cluster works on CTUs in order, and a free PU context may start a PU
   of CTU ``k + 1`` while other contexts still work on CTU ``k``.

@@ -124,3 +124,27 @@ specification.
      - IDLE ignores the queue and QUEUE_EMPTY is separate. To lose nothing,
        software stops pushing, leaves STOP low and waits for both.
      - top_quiesce, ctu_ctrl (STOP, IDLE and QUEUE_EMPTY).
+   * - S4
+     - Worst-case mode (texture clip cropped to 448x128, seven CTUs a row, all
+       sizes, cap 240, SATD, NOSTOP). The first CTU of row 1 took 4,614
+       cycles between last result beats, against 2,064 for continuing CTUs
+       and the 3,900 that every CTU must meet. Its reload began only when the
+       last CTU of row 0 released its window, 1,672 cycles after its slot was
+       free, and took 2,212 cycles (nine stripes from memory at about 140
+       cycles each, five padded stripes at 100, then the current block) while
+       the engines idled.
+     - High
+     - The base slot of a reload is rotated so that its first four stripes
+       land in the four slots outside the previous window. They and the
+       current block are fetched during the previous CTU's search, and only
+       the other ten stripes wait for its release. A padded stripe is written
+       eight rows per store write. The row start takes 3,308 cycles, and the
+       clips' average fell from 2,326 to 2,137 cycles per CTU.
+     - top_target_worst_case (interval per CTU printed in its log),
+       top_target_average, top_invalid_row_break, ctu_ctrl (every window
+       command checked against the windows still read, reloads written during
+       a held window, two invalid descriptors before a reload, reset while a
+       reload holds its rest), fetch_reset, fetch_throughput, store_win8 to
+       store_win64, the window-placement assertion of the CTU controller's
+       checker, and the ctu_ctrl proof (k-induction at depth 1, cover at
+       depth 48).
