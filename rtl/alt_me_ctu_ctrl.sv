@@ -423,7 +423,7 @@ module alt_me_ctu_ctrl
       cmd_next.base   = desc_p3_q.picture.ref_base;
       track_next.kind = FetchWindow;
       track_next.dest = issue_dest_q;
-      track_next.last = issue_final;
+      if (issue_state_q == IssueRest) track_next.last = issue_left_q == '0;
     end else begin
       cmd_next.kind = FetchCurrent;
       cmd_next.stripe = plan_p3_q.ctu_stripe + stripe_t'(issue_column_q);
