@@ -148,3 +148,21 @@ specification.
        store_win64, the window-placement assertion of the CTU controller's
        checker, and the ctu_ctrl proof (k-induction at depth 1, cover at
        depth 48).
+   * - S5
+     - The planted-motion target moved every 16x16 block of the texture clip
+       by its own vector within +-64 samples and measured 14.7%. The
+       requirement asks for pictures that the model shifts as a whole with
+       the standard's filter, so the figure did not measure the target.
+     - Medium
+     - The target test shifts a whole picture by one quarter-sample vector
+       with the model's luma interpolation and takes the shifted picture as
+       the current one. Sixteen vectors cover all sixteen phases and integer
+       parts over the whole search range, on four textured clips, with
+       sizes 8 and 16, lambda 0 and a zero predictor. The per-block case is
+       kept as a stress case. The target measures 7.8% and stays missed,
+       because a search that starts from the zero vector finds small
+       displacements and misses most large ones (see the known issues).
+     - top_target_planted, top_planted_noise10, top_planted_grain10,
+       top_planted_mpan10, top_planted_octave10, top_stress_planted_blocks,
+       the model's self-check of the picture shift against its independent
+       interpolator.
