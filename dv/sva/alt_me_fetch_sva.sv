@@ -100,12 +100,13 @@ module alt_me_fetch_sva
   endclocking
 
   // reset holds every transfer off
-  // power-on flops see no reset edge until the first clock, so reset checks start after it
-  logic reset_armed = 1'b0;
+  logic reset_armed;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) reset_armed <= 1'b1;
-  end
+  alt_reset_armed u_reset_armed (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .armed(reset_armed)
+  );
 
   a_quiet_in_reset :
   assert property (@(posedge clk) reset_armed && !rst_n |-> !axi_arvalid && !axi_rready && !fetch_ctrl_cmd_ready);
