@@ -37,6 +37,9 @@ def read_exclusions(path):
             if not reason:
                 sys.exit(f"coverage: {path}:{number} has no reason")
             file_name, _, place = where.partition(":")
+            if file_name == "bin" and place:
+                rules.append({"bin": place, "where": where, "used": 0, "hit": 0})
+                continue
             if place.startswith("/") and place.endswith("/") and len(place) > 1:
                 rules.append({"file": file_name, "regex": re.compile(place[1:-1]),
                               "where": where, "used": 0, "hit": 0})
@@ -108,6 +111,8 @@ def main():
     def excluded_by(file_name, line):
         text = source_line(cache, file_name, line)
         for rule in rules:
+            if "bin" in rule:
+                continue
             if fnmatch.fnmatch(file_name, rule["file"]) and (
                     rule["regex"].search(text) if "regex" in rule
                     else rule["first"] <= line <= rule["last"]):
@@ -160,8 +165,10 @@ def main():
     branch_percent = percent(branch_hit, branch_total)
     print(f"{'total':40} {line_hit:5}/{line_total:<5} {line_percent:5.1f}%"
           f" {branch_hit:5}/{branch_total:<5} {branch_percent:5.1f}%")
-    print(f"{excluded} points excluded by {len(rules)} exclusions")
+    print(f"{excluded} points excluded by {sum('bin' not in rule for rule in rules)} exclusions")
     for rule in rules:
+        if "bin" in rule:
+            continue
         if not rule["used"]:
             print(f"exclusion {rule['where']} matches no point")
         elif rule["hit"] and "regex" not in rule:
@@ -211,14 +218,78 @@ def main():
             if not count:
                 print(f"  {name}")
 
+    # covergroup bins of the cover file, crosses included, merged over runs
+    bins = {}
+    for fields, count in read_points(options.data):
+        if fields.get("t", "") != "covergroup" or fields.get("f", "") != options.cover_file:
+            continue
+        if fields.get("bin_type", "") in ("ignore", "illegal"):
+            continue
+        name = fields.get("h", "")
+        bins[name] = bins.get(name, 0) + count
+    groups = defaultdict(lambda: [0, 0, 0])
+    missed_bins = []
+    for name in sorted(bins):
+        group = name.split(".", 1)[0]
+        rule = next((rule for rule in rules if "bin" in rule
+                     and fnmatch.fnmatchcase(name, rule["bin"])), None)
+        if rule:
+            rule["used"] += 1
+            rule["hit"] += bool(bins[name])
+            groups[group][2] += 1
+            continue
+        groups[group][0] += 1
+        if bins[name]:
+            groups[group][1] += 1
+        else:
+            missed_bins.append(name)
+    print(f"\ncovergroup bins of {options.cover_file}")
+    for group in sorted(groups):
+        total, hit, skipped = groups[group]
+        print(f"  {group:24} {hit:5}/{total:<5} {percent(hit, total):5.1f}%  {skipped} excluded")
+    for name in missed_bins:
+        print(f"  MISS {name}")
+    bin_total = sum(total for total, _, _ in groups.values())
+    bin_hit = sum(hit for _, hit, _ in groups.values())
+    bin_excluded = sum(skipped for _, _, skipped in groups.values())
+    for rule in rules:
+        if "bin" not in rule:
+            continue
+        if not rule["used"]:
+            print(f"exclusion {rule['where']} matches no bin")
+        elif rule["hit"]:
+            print(f"exclusion {rule['where']} matches {rule['hit']} bins that were hit")
+
+    print("\nfigures")
+    print(f"  lines          {line_hit:6} of {line_total:6}  {line_percent:5.1f}%")
+    print(f"  branches       {branch_hit:6} of {branch_total:6}  {branch_percent:5.1f}%")
+    print(f"  cover points   {len(plan) - len(missed):6} of {len(plan):6}")
+    print(f"  cover bins     {bin_hit:6} of {bin_total:6}  ({bin_excluded} excluded)")
+
     status = 0
+    if line_total == 0:
+        print("coverage: no line point of rtl/ found")
+        status = 1
+    if branch_total == 0:
+        print("coverage: no branch point of rtl/ found")
+        status = 1
     if not plan:
         print("coverage: no cover point found")
         status = 1
-    if line_total == 0 or line_percent < options.goal:
+    if not bins:
+        print("coverage: no covergroup bin found")
+        status = 1
+    if missed_bins:
+        print(f"coverage: {len(missed_bins)} covergroup bins missed")
+        status = 1
+    for rule in rules:
+        if "bin" in rule and rule["hit"]:
+            print(f"coverage: excluded bin {rule['where']} was hit, so its reason does not hold")
+            status = 1
+    if line_total and line_percent < options.goal:
         print(f"coverage: line coverage {line_percent:.1f}% is below {options.goal:.0f}%")
         status = 1
-    if branch_total == 0 or branch_percent < options.goal:
+    if branch_total and branch_percent < options.goal:
         print(f"coverage: branch coverage {branch_percent:.1f}% is below {options.goal:.0f}%")
         status = 1
     if missed:

@@ -48,6 +48,12 @@ module alt_me_cover
   localparam logic [MvWidth-1:0] RangeHigh = MvWidth'(FracRange);
   localparam logic [MvWidth-1:0] RangeLow = -MvWidth'(FracRange);
 
+  localparam logic [2:0] EdgeWhole = 3'd0;
+  localparam logic [2:0] EdgeRight = 3'd1;
+  localparam logic [2:0] EdgeBottom = 3'd2;
+  localparam logic [2:0] EdgeCorner = 3'd3;
+  localparam logic [2:0] EdgeNarrow = 3'd4;
+
   typedef logic [SumWidth-1:0] cost_sum_t;
 
   // ports
@@ -81,7 +87,7 @@ module alt_me_cover
   logic right_partial;
   logic bottom_partial;
   logic interior;
-  logic [2:0] desc_fme;
+  logic [2:0] desc_edge;
 
   assign ctu_left = (PicDimWidth + 1)'({regs_ctrl_desc.ctu_x, 6'd0});
   assign ctu_top = (PicDimWidth + 1)'({regs_ctrl_desc.ctu_y, 6'd0});
@@ -89,11 +95,9 @@ module alt_me_cover
   assign rows_left = {1'b0, regs_ctrl_desc.picture.height} - ctu_top;
   assign right_partial = columns_left < (PicDimWidth + 1)'(CtuSize);
   assign bottom_partial = rows_left < (PicDimWidth + 1)'(CtuSize);
-  assign desc_fme = {
-    regs_ctrl_desc.mode.bitdepth10,
-    regs_ctrl_desc.mode.fme_satd,
-    regs_ctrl_desc.mode.fme_half_quarter
-  };
+  assign desc_edge = columns_left <= (PicDimWidth + 1)'(WordSamples) ? EdgeNarrow :
+      right_partial && bottom_partial ? EdgeCorner :
+      right_partial ? EdgeRight : bottom_partial ? EdgeBottom : EdgeWhole;
   assign interior = regs_ctrl_desc.ctu_x != '0 && regs_ctrl_desc.ctu_y != '0 &&
       columns_left > (PicDimWidth + 1)'(CtuSize) && rows_left > (PicDimWidth + 1)'(CtuSize);
 
@@ -108,7 +112,7 @@ module alt_me_cover
   logic [CtuIndexWidth-1:0] record_ctu_y_q;
   me_desc_t previous_desc_q;
   logic desc_continues;
-  logic desc_mode_changed;
+  logic [7:0] desc_changes;
 
   assign desc_continues = record_valid_q &&
       record_ref_base_q == regs_ctrl_desc.picture.ref_base &&
@@ -117,10 +121,16 @@ module alt_me_cover
       record_height_q == regs_ctrl_desc.picture.height &&
       record_bitdepth10_q == regs_ctrl_desc.mode.bitdepth10 &&
       record_ctu_y_q == regs_ctrl_desc.ctu_y && record_ctu_x_q + 1'b1 == regs_ctrl_desc.ctu_x;
-  assign desc_mode_changed = previous_desc_q.mode != regs_ctrl_desc.mode ||
-      previous_desc_q.lambda != regs_ctrl_desc.lambda ||
-      previous_desc_q.mvp_x != regs_ctrl_desc.mvp_x ||
-      previous_desc_q.mvp_y != regs_ctrl_desc.mvp_y;
+  assign desc_changes = {
+    previous_desc_q.mvp_x != regs_ctrl_desc.mvp_x || previous_desc_q.mvp_y != regs_ctrl_desc.mvp_y,
+    previous_desc_q.lambda != regs_ctrl_desc.lambda,
+    previous_desc_q.mode.nostop != regs_ctrl_desc.mode.nostop,
+    previous_desc_q.mode.fme_half_quarter != regs_ctrl_desc.mode.fme_half_quarter,
+    previous_desc_q.mode.fme_satd != regs_ctrl_desc.mode.fme_satd,
+    previous_desc_q.mode.bitdepth10 != regs_ctrl_desc.mode.bitdepth10,
+    previous_desc_q.mode.cap != regs_ctrl_desc.mode.cap,
+    previous_desc_q.mode.sizes != regs_ctrl_desc.mode.sizes
+  };
 
   always_ff @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
@@ -187,11 +197,14 @@ module alt_me_cover
   } command_label_e;
 
   command_label_e command_label_q[CommandQueueDepth];
+  logic command_bitdepth10_q[CommandQueueDepth];
   logic [$clog2(CommandQueueDepth)-1:0] command_head_q;
   logic [$clog2(CommandQueueDepth)-1:0] command_tail_q;
   command_label_e done_label;
+  logic done_bitdepth10;
 
   assign done_label = command_label_q[command_head_q];
+  assign done_bitdepth10 = command_bitdepth10_q[command_head_q];
 
   always_ff @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
@@ -201,6 +214,7 @@ module alt_me_cover
       if (command_accept) begin
         command_label_q[command_tail_q] <= ctrl_fetch_cmd.kind == FetchCurrent ? CommandCurrent :
             window_slide ? CommandSlide : CommandReload;
+        command_bitdepth10_q[command_tail_q] <= ctrl_fetch_cmd.bitdepth10;
         command_tail_q <= command_tail_q + 1'b1;
       end
       if (fetch_ctrl_done_valid) command_head_q <= command_head_q + 1'b1;
@@ -333,80 +347,12 @@ module alt_me_cover
 
   default disable iff (!rst_sync_n);
 
-  // size subsets
-  c_sizes_8_16 :
-  cover property (desc_fetched && regs_ctrl_desc.mode.sizes == 4'b0011);
-
-  c_sizes_8_32 :
-  cover property (desc_fetched && regs_ctrl_desc.mode.sizes == 4'b0101);
-
-  c_sizes_16_32 :
-  cover property (desc_fetched && regs_ctrl_desc.mode.sizes == 4'b0110);
-
-  c_sizes_8_16_32 :
-  cover property (desc_fetched && regs_ctrl_desc.mode.sizes == 4'b0111);
-
-  c_sizes_8_64 :
-  cover property (desc_fetched && regs_ctrl_desc.mode.sizes == 4'b1001);
-
-  c_sizes_16_64 :
-  cover property (desc_fetched && regs_ctrl_desc.mode.sizes == 4'b1010);
-
-  c_sizes_8_16_64 :
-  cover property (desc_fetched && regs_ctrl_desc.mode.sizes == 4'b1011);
-
-  c_sizes_32_64 :
-  cover property (desc_fetched && regs_ctrl_desc.mode.sizes == 4'b1100);
-
-  c_sizes_8_32_64 :
-  cover property (desc_fetched && regs_ctrl_desc.mode.sizes == 4'b1101);
-
-  c_sizes_16_32_64 :
-  cover property (desc_fetched && regs_ctrl_desc.mode.sizes == 4'b1110);
-
-  c_sizes_all :
-  cover property (desc_fetched && regs_ctrl_desc.mode.sizes == 4'b1111);
-
-  // refinement modes at both bit depths
-  c_fme_sad_all_8 :
-  cover property (desc_fetched && desc_fme == 3'b000);
-
-  c_fme_sad_hq_8 :
-  cover property (desc_fetched && desc_fme == 3'b001);
-
-  c_fme_satd_all_8 :
-  cover property (desc_fetched && desc_fme == 3'b010);
-
-  c_fme_satd_hq_8 :
-  cover property (desc_fetched && desc_fme == 3'b011);
-
-  c_fme_sad_all_10 :
-  cover property (desc_fetched && desc_fme == 3'b100);
-
-  c_fme_sad_hq_10 :
-  cover property (desc_fetched && desc_fme == 3'b101);
-
-  c_fme_satd_all_10 :
-  cover property (desc_fetched && desc_fme == 3'b110);
-
-  c_fme_satd_hq_10 :
-  cover property (desc_fetched && desc_fme == 3'b111);
-
   // ctu and window shapes
   c_ctu_interior :
   cover property (desc_fetched && interior);
 
   c_ctu_top_left :
   cover property (desc_fetched && regs_ctrl_desc.ctu_x == '0 && regs_ctrl_desc.ctu_y == '0);
-
-  c_ctu_right_partial :
-  cover property (desc_fetched && right_partial && !bottom_partial);
-
-  c_ctu_bottom_partial :
-  cover property (desc_fetched && !right_partial && bottom_partial);
-
-  c_ctu_corner_partial :
-  cover property (desc_fetched && right_partial && bottom_partial);
 
   c_ctu_bottom_right :
   cover property (desc_fetched && columns_left <= (PicDimWidth + 1)'(CtuSize) &&
@@ -428,9 +374,6 @@ module alt_me_cover
   c_desc_slide :
   cover property (desc_fetched && desc_continues);
 
-  c_desc_slide_mode_change :
-  cover property (desc_fetched && desc_continues && desc_mode_changed);
-
   c_queue_full_push :
   cover property (push_write && apb_pslverr);
 
@@ -441,15 +384,6 @@ module alt_me_cover
   cover property (regs_ctrl_stop && regs_ctrl_desc_valid && ctrl_regs_idle);
 
   // read errors
-  c_error_current :
-  cover property (fetch_ctrl_done_valid && fetch_ctrl_done_error && done_label == CommandCurrent);
-
-  c_error_slide :
-  cover property (fetch_ctrl_done_valid && fetch_ctrl_done_error && done_label == CommandSlide);
-
-  c_error_reload :
-  cover property (fetch_ctrl_done_valid && fetch_ctrl_done_error && done_label == CommandReload);
-
   c_error_flag_streamed :
   cover property (beat_take && header.is_header && header.read_error);
 
@@ -469,13 +403,6 @@ module alt_me_cover
     c_stopped_early :
     cover property (fme_part_result_valid[engine] && fme_part_result[engine].charged < mode.cap);
   end
-
-  c_nostop_cap_max :
-  cover property (ctrl_eng_start_valid && ctrl_eng_job.mode.nostop &&
-                  ctrl_eng_job.mode.cap == CapWidth'(CapMax));
-
-  c_cap_one :
-  cover property (ctrl_eng_start_valid && ctrl_eng_job.mode.cap == CapWidth'(1));
 
   // partition merge ties, own against split, on a whole ctu
   c_tie_16 :
@@ -515,6 +442,83 @@ module alt_me_cover
 
   c_apb_after_reset :
   cover property (disable iff (1'b0) reset_armed && !rst_n_q && rst_n && apb_psel);
+
+  // Each valid descriptor is sampled as it leaves the queue for the ctu controller. Crosses are
+  // plain, so a cross bin that no descriptor can reach is excluded by name in the coverage
+  // exclusions.
+  covergroup cg_desc @(posedge clk iff (rst_sync_n && desc_fetched));
+    cp_sizes: coverpoint regs_ctrl_desc.mode.sizes {
+      bins sizes_8_16 = {4'b0011};
+      bins sizes_8_32 = {4'b0101};
+      bins sizes_16_32 = {4'b0110};
+      bins sizes_8_16_32 = {4'b0111};
+      bins sizes_8_64 = {4'b1001};
+      bins sizes_16_64 = {4'b1010};
+      bins sizes_8_16_64 = {4'b1011};
+      bins sizes_32_64 = {4'b1100};
+      bins sizes_8_32_64 = {4'b1101};
+      bins sizes_16_32_64 = {4'b1110};
+      bins sizes_all = {4'b1111};
+    }
+    cp_cap: coverpoint regs_ctrl_desc.mode.cap {
+      bins cap_1 = {1};
+      bins cap_2 = {2};
+      bins cap_16 = {16};
+      bins cap_17 = {17};
+      bins cap_239 = {CapMax - 1};
+      bins cap_240 = {CapMax};
+    }
+    cp_nostop: coverpoint regs_ctrl_desc.mode.nostop {bins stops = {1'b0}; bins nostop = {1'b1};}
+    cp_depth: coverpoint regs_ctrl_desc.mode.bitdepth10 {
+      bins bits_8 = {1'b0}; bins bits_10 = {1'b1};
+    }
+    cp_metric: coverpoint regs_ctrl_desc.mode.fme_satd {bins sad = {1'b0}; bins satd = {1'b1};}
+    cp_search: coverpoint regs_ctrl_desc.mode.fme_half_quarter {
+      bins all_48 = {1'b0}; bins half_quarter = {1'b1};
+    }
+    cp_edge: coverpoint desc_edge {
+      bins whole = {EdgeWhole};
+      bins right = {EdgeRight};
+      bins bottom = {EdgeBottom};
+      bins corner = {EdgeCorner};
+      bins narrow = {EdgeNarrow};
+    }
+    x_sizes_refinement: cross cp_sizes, cp_depth, cp_metric, cp_search;
+    x_edge_sizes: cross cp_edge, cp_sizes;
+    x_edge_depth: cross cp_edge, cp_depth;
+    x_cap_nostop: cross cp_cap, cp_nostop;
+  endgroup
+
+  // what changed from the previous valid descriptor, and whether the window slides
+  covergroup cg_change @(posedge clk iff (rst_sync_n && desc_fetched && record_valid_q));
+    cp_change: coverpoint desc_changes {
+      bins same = {8'b0};
+      wildcard bins sizes = {8'b???????1};
+      wildcard bins cap = {8'b??????1?};
+      wildcard bins depth = {8'b?????1??};
+      wildcard bins metric = {8'b????1???};
+      wildcard bins search = {8'b???1????};
+      wildcard bins nostop = {8'b??1?????};
+      wildcard bins lambda = {8'b?1??????};
+      wildcard bins mvp = {8'b1???????};
+    }
+    cp_window: coverpoint desc_continues {bins reload = {1'b0}; bins slide = {1'b1};}
+    x_change_window: cross cp_change, cp_window;
+  endgroup
+
+  // error responses by the fetch they end
+  covergroup cg_error @(posedge clk iff (rst_sync_n && fetch_ctrl_done_valid &&
+                                          fetch_ctrl_done_error));
+    cp_phase: coverpoint done_label {
+      bins current = {CommandCurrent}; bins slide = {CommandSlide}; bins reload = {CommandReload};
+    }
+    cp_depth: coverpoint done_bitdepth10 {bins bits_8 = {1'b0}; bins bits_10 = {1'b1};}
+    x_phase_depth: cross cp_phase, cp_depth;
+  endgroup
+
+  cg_desc   desc_group = new();
+  cg_change change_group = new();
+  cg_error  error_group = new();
 
 endmodule
 
