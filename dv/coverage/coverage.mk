@@ -1,4 +1,4 @@
-# line, branch and cover point coverage, measured by Verilator because the simulator counts none
+# line, branch and functional coverage, measured by Verilator because the simulator counts none
 
 VERILATOR_COVERAGE ?= verilator_coverage
 COV_DIR := $(BUILD)/coverage
@@ -14,11 +14,12 @@ COV_FLAGS := --assert -Wno-fatal --x-assign unique --x-initial unique --coverage
 	--coverage-user
 COV_WRITER := dv/coverage/coverage_write.sv $(ROOT)/dv/coverage/coverage_write.cpp
 
-# Only the run-time code of the top level is built at -O2. Its constructors, which register
-# the coverage points and are a large share of the code, are built without optimization, and
-# long functions are split, to keep the build within minutes.
-COV_TOP_FLAGS := --cc --exe --build -j $(COV_JOBS) $(COV_FLAGS) --output-split-cfuncs 2000 \
-	-MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2"
+# Modules are not inlined, so the engines and banks of one size share their code, which halves
+# the code to compile. The build takes far longer than the runs, so the run-time code is built
+# at -O1 and the constructors, which register the coverage points, without optimization. Long
+# functions are split.
+COV_TOP_FLAGS := --cc --exe --build -j $(COV_JOBS) $(COV_FLAGS) -fno-inline \
+	--output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1"
 
 # Unit testbenches run for seconds, so they are built without optimization. They build and run
 # at a lower priority, to leave the processors to the top level, which takes longest.
@@ -31,9 +32,20 @@ COV_TOP_TESTS := $(TOP_TESTS)
 COV_FETCH_TESTS := $(filter fetch_%,$(COV_ALL_TESTS))
 COV_FME_SIZES := $(patsubst fme_n%,%,$(filter fme_n%,$(COV_ALL_TESTS)))
 COV_SV_TESTS := $(foreach test,$(COV_ALL_TESTS),$(if $($(test)_TOP),$(test)))
-COV_RUNS := $(COV_TOP_TESTS) $(COV_FETCH_TESTS) $(addprefix fme_n,$(COV_FME_SIZES)) \
+COV_ALL_RUNS := $(COV_TOP_TESTS) $(COV_FETCH_TESTS) $(addprefix fme_n,$(COV_FME_SIZES)) \
 	$(COV_SV_TESTS)
 
+# The runs of make coverage reach every line, branch, cover point and bin that make
+# coverage-all reaches with every test. They were chosen from the data of each run of make
+# coverage-all, taking first the run that adds the most points a second of run time, and the
+# cover tests are always run. The directed tests of c_push_with_pop and c_tie_64 join the list
+# once they exist.
+COV_RUNS := top_caps top_partial_w200 top_partial_w216 top_queue_full top_r4_edge_walk \
+	top_random_modes top_reset_traffic top_shadow top_sizes_walk10_a top_sizes_walk8_b \
+	top_tiny_picture ctu_ctrl_one_engine partition_16 $(COVER_TESTS) \
+	$(filter top_push_pop top_tie_64,$(TOP_TESTS))
+
+COV_SPACE := $(subst ,, )
 # $(call cov_build,NAME,VERILATOR ARGUMENTS) builds $(COV_DIR)/NAME/sim. Verilator skips a
 # model whose sources did not change. A model that does not build is deleted.
 define cov_build
@@ -41,9 +53,10 @@ define cov_build
 $(COV_DIR)/$(1)/sim:
 	@mkdir -p $(COV_DIR)/$(1)
 	@echo "coverage model $(1)"
-	@if ! $(if $(filter-out top,$(1)),$(COV_UNIT_NICE)) $(VERILATOR) $(2) --Mdir $(COV_DIR)/$(1) \
+	@start=$$$$(date +%s); if ! $(if $(filter-out top,$(1)),$(COV_UNIT_NICE)) $(VERILATOR) $(2) --Mdir $(COV_DIR)/$(1) \
 		-o sim > $(COV_DIR)/$(1)/build.log 2>&1; then \
-		rm -f $$@; echo "coverage model $(1) did not build"; tail -n 20 $(COV_DIR)/$(1)/build.log; fi
+		rm -f $$@; echo "coverage model $(1) did not build"; tail -n 20 $(COV_DIR)/$(1)/build.log; \
+	else echo "coverage model $(1) took $$$$(( $$$$(date +%s) - start )) s"; fi
 endef
 
 # $(call cov_run,TEST,MODEL,ARGUMENTS) runs a model into $(COV_DATA)/TEST.dat and records
@@ -53,11 +66,13 @@ COV_RESULTS += $(COV_DATA)/$(1).result
 $(COV_DATA)/$(1).result: $(COV_DIR)/$(2)/sim $(if $(filter top,$(2)),| $(TOP_CLIPS))
 	@mkdir -p $(COV_DATA) $(COV_DIR)/logs
 	@rm -f $(COV_DATA)/$(1).dat
-	@if TEST_DIR=$(COV_DIR)/logs $(if $(filter-out top,$(2)),$(COV_UNIT_NICE)) \
+	@TIMEFORMAT='%0R s, %0U s user'; \
+	if { time TEST_DIR=$(COV_DIR)/logs $(if $(filter-out top,$(2)),$(COV_UNIT_NICE)) \
 		timeout $$(or $$($(1)_TIMEOUT),$(TEST_TIMEOUT)) $(COV_DIR)/$(2)/sim \
-		$(3) +verilator+coverage+file+$(COV_DATA)/$(1).dat > $(COV_DIR)/logs/$(1).log 2>&1 \
-		&& test -s $(COV_DATA)/$(1).dat; \
-	then echo PASS > $$@; else echo FAIL > $$@; echo "coverage run $(1) failed"; fi
+		$(3) +verilator+coverage+file+$(COV_DATA)/$(1).dat > $(COV_DIR)/logs/$(1).log 2>&1; } \
+		2> $(COV_DATA)/$(1).time && test -s $(COV_DATA)/$(1).dat; \
+	then echo "PASS $$$$(cat $(COV_DATA)/$(1).time)" > $$@; \
+	else echo "FAIL $$$$(cat $(COV_DATA)/$(1).time)" > $$@; echo "coverage run $(1) failed"; fi
 endef
 
 COV_RESULTS :=
@@ -83,26 +98,34 @@ $(foreach size,$(COV_FME_SIZES),$(eval $(call cov_build,fme_n$(size),--cc --exe 
 $(foreach size,$(COV_FME_SIZES),$(eval $(call cov_run,fme_n$(size),fme_n$(size), \
 	$$(fme_n$(size)_ARGS) $$(call SIM_RANDOM_START,1))))
 
-# SystemVerilog testbenches, whose -G arguments are build options
-$(foreach test,$(COV_SV_TESTS),$(eval $(call cov_build,$(test),--binary --timing \
-	$(COV_UNIT_FLAGS) --top-module $$($(test)_TOP) \
-	$$(filter -G%,$$(subst -G ,-G,$$($(test)_ARGS))) $$($(test)_SOURCES))))
-$(foreach test,$(COV_SV_TESTS),$(eval $(call cov_run,$(test),$(test), \
+# SystemVerilog testbenches, whose -G arguments are build options. Tests that differ only in
+# their seed share one model.
+cov_sv_model = sv_$(subst $(COV_SPACE),_,$(subst =,-,$(subst ',,$(subst ",,$(strip $($(1)_TOP) \
+	$(filter -G%,$(subst -G ,-G,$($(1)_ARGS))))))))
+$(foreach test,$(COV_SV_TESTS),$(eval COV_MODEL_TEST_$(call cov_sv_model,$(test)) ?= $(test)))
+$(foreach model,$(sort $(foreach test,$(COV_SV_TESTS),$(call cov_sv_model,$(test)))), \
+	$(eval $(call cov_build,$(model),--binary --timing $(COV_UNIT_FLAGS) \
+	--top-module $$($$(COV_MODEL_TEST_$(model))_TOP) \
+	$$(filter -G%,$$(subst -G ,-G,$$($$(COV_MODEL_TEST_$(model))_ARGS))) \
+	$$($$(COV_MODEL_TEST_$(model))_SOURCES))))
+$(foreach test,$(COV_SV_TESTS),$(eval $(call cov_run,$(test),$(call cov_sv_model,$(test)), \
 	$$(filter-out -G%,$$(subst -G ,-G,$$($(test)_ARGS))) \
 	$$(call SIM_RANDOM_START,$$(or $$($(test)_SEED),1)))))
 
-# The top level builds first, because it takes longest. A run that fails gives no coverage if
-# it stops before its end, and fails the target unless the known issues list it.
-.PHONY: coverage-runs
-coverage-runs: $(COV_DIR)/top/sim $(COV_RESULTS)
-
-coverage: | $(TOP_CLIPS)
+# $(call cov_report,RUNS) runs RUNS, the top level first because it takes longest, then merges
+# their data and writes the summary. A run that fails gives no coverage if it stops before its
+# end, and fails the target unless the known issues list it.
+define cov_report
 	@test -f $(COV_EXCLUSIONS) || { echo "coverage: $(COV_EXCLUSIONS) not found" >&2; exit 1; }
+	@unknown=$$(for run in $(1); do case " $(COV_ALL_RUNS) " in *" $$run "*) ;; \
+		*) printf ' %s' $$run;; esac; done); \
+	if [ -n "$$unknown" ]; then echo "coverage: runs that are no test:$$unknown" >&2; exit 1; fi
 	@rm -rf $(COV_DATA) && mkdir -p $(COV_DATA)
 	@start=$$(date +%s); status=0; \
-	$(MAKE) --no-print-directory -j $(COV_JOBS) coverage-runs || status=1; \
+	$(MAKE) --no-print-directory -j $(COV_JOBS) $(if $(filter $(COV_TOP_TESTS),$(1)),$(COV_DIR)/top/sim) \
+		$(patsubst %,$(COV_DATA)/%.result,$(1)) || status=1; \
 	failed=; known=; \
-	for run in $(COV_RUNS); do \
+	for run in $(1); do \
 		if grep -q PASS $(COV_DATA)/$$run.result 2>/dev/null; then continue; fi; \
 		if grep -q "^$$run[[:space:]]" $(KNOWN_ISSUES); then known="$$known $$run"; \
 		else failed="$$failed $$run"; fi; \
@@ -111,10 +134,23 @@ coverage: | $(TOP_CLIPS)
 	if [ -n "$$failed" ]; then \
 		status=1; echo "coverage: runs that failed or did not run:$$failed"; fi; \
 	merged=$$(ls $(COV_DATA)/*.dat 2>/dev/null | wc -l); \
-	echo "coverage: merging $$merged of $(words $(COV_RUNS)) runs"; \
+	echo "coverage: merging $$merged of $(words $(1)) runs"; \
 	$(VERILATOR_COVERAGE) --write $(COV_DIR)/merged.dat $(COV_DATA)/*.dat || status=1; \
 	python3 dv/coverage/summary.py $(COV_DIR)/merged.dat --exclusions $(COV_EXCLUSIONS) \
 		--cover-file $(COV_COVER_FILE) --goal $(COV_GOAL) --uncovered $(COV_DIR)/uncovered.txt \
-		| tee $(COV_DIR)/summary.txt || status=1; \
-	echo "coverage: $$(( $$(date +%s) - start )) s"; \
+		> $(COV_DIR)/summary.txt || status=1; \
+	grep '^  MISS ' $(COV_DIR)/summary.txt || true; \
+	sed -n '/^figures$$/,$$p' $(COV_DIR)/summary.txt; \
+	grep -q '^  cover bins ' $(COV_DIR)/summary.txt || \
+		{ echo "coverage: the summary has no figures" >&2; status=1; }; \
+	echo "coverage: $$(( $$(date +%s) - start )) s, summary in $(COV_DIR)/summary.txt"; \
 	exit $$status
+endef
+
+.PHONY: coverage coverage-all
+coverage: | $(TOP_CLIPS)
+	$(call cov_report,$(COV_RUNS))
+
+# every test, outside CI, to choose the runs of make coverage
+coverage-all: | $(TOP_CLIPS)
+	$(call cov_report,$(COV_ALL_RUNS))
