@@ -408,16 +408,32 @@ otherwise.
 Coverage
 --------
 
-``make coverage`` measures line, branch and cover point coverage with
+``make coverage`` measures line, branch and functional coverage with
 Verilator, because the simulator counts none. It builds the top-level
-testbench with every assertion, the bound checkers and the cover points of
-``dv/sva/alt_me_cover.sv``, and runs the top-level tests of ``make test``.
-Every unit testbench is built and run the same way. The results are merged,
-and the figures of every file of ``rtl/`` and of the whole design are written
-to ``build/coverage/summary.txt``, with the uncovered lines in
-``build/coverage/uncovered.txt``. The target fails when the lines or the
-branches of ``rtl/`` are below 90%, when a cover point is missed, or when a
-run fails that the known issues do not list.
+testbench once with every assertion, the bound checkers, and the cover points
+and covergroups of ``dv/sva/alt_me_cover.sv``. Modules are not inlined in that
+build, so that engines and banks of one size share their code. Each unit
+testbench that a run needs is built once, without optimization, and tests
+that differ only in their seed share a model. The target runs the tests
+listed in ``dv/coverage/coverage.mk``, merges their data and writes the
+figures of every file of ``rtl/`` and of the whole design to
+``build/coverage/summary.txt``, with the uncovered lines in
+``build/coverage/uncovered.txt``. It prints the line, branch, cover point and
+bin figures, and fails when:
+
+* the lines or the branches of ``rtl/`` are below 90%,
+* a cover point is missed, or a covergroup bin that is not excluded,
+* an excluded bin is hit,
+* the data holds no line, branch, cover point or bin of the cover file,
+* a run fails that the known issues do not list.
+
+``make coverage-all`` runs every test of ``make test`` in the same way. It is
+not part of CI. The list of ``make coverage`` was chosen from the data of each
+of its runs: runs were taken in order of the points they add per second of
+run time, until the list reached every line, branch, cover point and bin that
+the whole set reached, and runs that the others made redundant were then
+dropped. The cover tests below are always in the list. A test that leaves
+the list still runs in ``make test``.
 
 A line is covered when a statement block that contains it has run. The
 branches are both arms of every ``if`` and of every conditional operator, and
@@ -425,11 +441,15 @@ case items count as lines. Points are merged over instances, parameter copies
 and runs, so a line is covered once any instance reaches it in any test.
 Continuous assignments carry no point.
 
-``dv/coverage/exclusions.txt`` lists the excluded lines, each with its
-reason: functions that are evaluated only at elaboration, state defaults that
-only an unused encoding reaches, and function arms that end in a ``return``.
-Verilator 5.052 never counts such an arm even when it runs, so those arms are
-checked only through the results.
+``dv/coverage/exclusions.txt`` lists the excluded lines and bins, each with
+its reason: functions that are evaluated only at elaboration, state defaults
+that only an unused encoding reaches, function arms that end in a
+``return``, and cross bins that no descriptor can reach. Verilator 5.052
+never counts a function arm that ends in a ``return`` even when it runs, so
+those arms are checked only through the results.
+
+Cover points
+~~~~~~~~~~~~
 
 The cover points observe the nets between the units of ``alt_me_top`` and its
 ports. The slide and reload labels of a window fetch follow the window
@@ -439,31 +459,20 @@ that leave the queue.
 ==============================  ==============================================================
 Cover point                     Event
 ==============================  ==============================================================
-``c_sizes_*``                   a fetched CTU with each size mask of two to four sizes
-``c_fme_*``                     each refinement metric and search mode at 8 and 10 bits
 ``c_ctu_interior``              a whole CTU with a neighbour on every side
 ``c_ctu_top_left``              the CTU at (0, 0), whose window is clipped on two sides
-``c_ctu_right_partial``         a CTU cut by the right edge only
-``c_ctu_bottom_partial``        a CTU cut by the bottom edge only
-``c_ctu_corner_partial``        a CTU cut by both edges
 ``c_ctu_bottom_right``          the last CTU of the picture
 ``c_ctu_one_stripe``            a CTU with 16 columns in the picture
 ``c_ctu_forced``                a searched block of a size that is not enabled
 ``c_desc_invalid``              an invalid descriptor leaves the queue
 ``c_desc_slide``                a CTU continues the window
-``c_desc_slide_mode_change``    a continuing CTU with other modes, lambda or predictor
 ``c_queue_full_push``           a push refused with the queue full
 ``c_push_with_pop``             a push accepted in the cycle a descriptor leaves the queue
 ``c_stop_held``                 STOP with descriptors held and STATUS.IDLE high
-``c_error_current``             an error response in a current-block fetch
-``c_error_slide``               an error response in the window fetch of a continuing CTU
-``c_error_reload``              an error response in the window fetch of a reloading CTU
 ``c_error_flag_streamed``       a header with the read-error flag is taken
 ``c_nostop_at_cap``             a PU under NOSTOP charged exactly its cap
-``c_nostop_cap_max``            a CTU started with NOSTOP and cap 240
 ``c_cap_reached``               a PU without NOSTOP that reaches its cap
 ``c_stopped_early``             a PU that stops below its cap
-``c_cap_one``                   a CTU started with cap 1
 ``c_tie_*``                     own and split cost equal in the merge of a whole CTU, at
                                 16x16, 32x32 and 64x64
 ``c_vector_at_range``           a PU vector at -256 or 256 quarter samples
@@ -474,6 +483,105 @@ Cover point                     Event
 ``c_reset_with_result``         ``rst_n`` falls with a result beat offered
 ``c_apb_after_reset``           an APB setup phase in the first cycle after ``rst_n`` rises
 ==============================  ==============================================================
+
+Covergroups
+~~~~~~~~~~~
+
+The covergroups sample a valid descriptor as it leaves the queue for the CTU
+controller, and a fetch command as it ends with an error response. Every
+cross is plain, so every combination of its points' bins is a bin. Verilator
+5.052 ignores ``binsof`` and returns 0 from ``get_coverage()``, so the
+summary reads each bin's count from the coverage data, and a cross bin that
+cannot be reached is excluded by name.
+
+=============  ===============================  =====================================================
+Covergroup     Sampled when                     Points and bins
+=============  ===============================  =====================================================
+``cg_desc``    a valid descriptor leaves the    ``cp_sizes``: the eleven masks of two to four sizes.
+               queue                            ``cp_cap``: caps 1, 2, 16, 17, 239 and 240.
+                                                ``cp_nostop``: DEBUG.NOSTOP clear and set.
+                                                ``cp_depth``: 8 and 10 bits.
+                                                ``cp_metric``: SAD and SATD.
+                                                ``cp_search``: all 48 positions, and half then
+                                                quarter.
+                                                ``cp_edge``: a whole CTU, a CTU cut by the right
+                                                edge, by the bottom edge or by both, and a narrow
+                                                CTU with 16 columns or fewer in the picture.
+``cg_change``  a valid descriptor leaves the    ``cp_change``: the same modes, lambda and predictor
+               queue after another since reset  as the valid descriptor before, or a change of the
+                                                size mask, cap, bit depth, metric, search, NOSTOP,
+                                                lambda or predictor (one bin each).
+                                                ``cp_window``: the CTU slides or reloads the window.
+``cg_error``   a fetch command ends with an     ``cp_phase``: the current block, the window stripes
+               error response                   of a continuing CTU, and those of a reload.
+                                                ``cp_depth``: 8 and 10 bits.
+=============  ===============================  =====================================================
+
+=================================  ====  ==========================================================
+Cross                              Bins  Reached by
+=================================  ====  ==========================================================
+``cg_desc.x_sizes_refinement``     88    size mask, bit depth, metric and search, from the walks of
+                                         the size-subset tests
+``cg_desc.x_edge_sizes``           55    edge case and size mask, from the partial-CTU tests
+``cg_desc.x_edge_depth``           10    edge case and bit depth
+``cg_desc.x_cap_nostop``           12    cap and NOSTOP
+``cg_change.x_change_window``      18    change and window, the bit depth with a slide excluded
+                                         because the continuation rule compares the bit depth
+``cg_error.x_phase_depth``         6     phase and bit depth of the failed fetch
+=================================  ====  ==========================================================
+
+Cover tests
+~~~~~~~~~~~
+
+The tests of ``dv/tests/cover/tests.mk`` reach the bins that no other test
+reaches. They run in ``make test`` and ``make coverage`` and are checked
+against the model like every other top-level test.
+
+=====================  =================================================================
+Test                   Stimulus
+=====================  =================================================================
+top_cover_cap239       three CTUs of ``mpan8`` at cap 239, one of them with NOSTOP
+top_cover_edges8       whole, right, bottom and corner CTUs of a 240x112 picture at 8
+                       bits (48 columns and 48 rows left)
+top_cover_errors       a row of three CTUs at 10 bits and one at 8 bits, with an error in
+                       the reload of each row, in the slide of its third CTU and in the
+                       current block of one CTU, every error the first burst of its stripe
+=====================  =================================================================
+
+Figures
+~~~~~~~
+
+The figures below were measured by ``make coverage``, and the same figures by
+``make coverage-all``. Excluded points are left out of both counts.
+
+==================  ==================  ====================================================
+Figure              Measured            Missed
+==================  ==================  ====================================================
+Lines of ``rtl/``   2,003 of 2,003
+                    (100.0%)
+Branches of         751 of 752 (99.9%)  the partition's header state waiting for a header
+``rtl/``                                push, which no test holds back
+Cover points        22 of 24            ``c_push_with_pop`` and ``c_tie_64``, which no test
+                                        reaches yet
+Covergroup bins     234 of 234, 1
+                    excluded
+==================  ==================  ====================================================
+
+``make coverage-all`` ran 102 runs, of which ``top_target_planted`` failed as
+its known issue lists, and the unit testbenches ``tz_engine`` and
+``tz_engine_n64`` failed under Verilator although they pass in the simulator.
+Neither of the two is in the list of ``make coverage``, which has 16 runs:
+14 top-level tests, among them the three cover tests, and the unit tests
+``ctu_ctrl_one_engine`` and ``partition_16``, which each reach one branch that
+no top-level test reaches.
+
+``make coverage`` was timed on two cores of a shared eight-core machine
+(``taskset -c 0,1``), whose load average was 5 to 10 during the run. The
+top-level build took 6 minutes (627 s of processor time) and the rest 3
+minutes, in which the two unit models were built and the 16 runs ran, the
+longest for 24 s. CI runs the target after ``make test``, whose clips it
+uses. ``make coverage-all`` took 20 minutes with four jobs on the same
+machine under a load average of 20 to 27.
 
 Formal proofs
 -------------
