@@ -45,7 +45,8 @@ COV_RUNS := top_caps top_partial_w200 top_partial_w216 top_queue_full top_r4_edg
 	top_tiny_picture ctu_ctrl_one_engine partition_16 $(COVER_TESTS) \
 	$(filter top_push_pop top_tie_64,$(TOP_TESTS))
 
-COV_SPACE := $(subst ,, )
+COV_EMPTY :=
+COV_SPACE := $(COV_EMPTY) $(COV_EMPTY)
 # $(call cov_build,NAME,VERILATOR ARGUMENTS) builds $(COV_DIR)/NAME/sim. Verilator skips a
 # model whose sources did not change. A model that does not build is deleted.
 define cov_build
@@ -101,7 +102,7 @@ $(foreach size,$(COV_FME_SIZES),$(eval $(call cov_run,fme_n$(size),fme_n$(size),
 # SystemVerilog testbenches, whose -G arguments are build options. Tests that differ only in
 # their seed share one model.
 cov_sv_model = sv_$(subst $(COV_SPACE),_,$(subst =,-,$(subst ',,$(subst ",,$(strip $($(1)_TOP) \
-	$(filter -G%,$(subst -G ,-G,$($(1)_ARGS))))))))
+	$(patsubst -G%,%,$(filter -G%,$(subst -G ,-G,$($(1)_ARGS)))))))))
 $(foreach test,$(COV_SV_TESTS),$(eval COV_MODEL_TEST_$(call cov_sv_model,$(test)) ?= $(test)))
 $(foreach model,$(sort $(foreach test,$(COV_SV_TESTS),$(call cov_sv_model,$(test)))), \
 	$(eval $(call cov_build,$(model),--binary --timing $(COV_UNIT_FLAGS) \
