@@ -47,6 +47,7 @@ COV_RUNS := top_caps top_partial_w200 top_partial_w216 top_queue_full top_r4_edg
 
 COV_EMPTY :=
 COV_SPACE := $(COV_EMPTY) $(COV_EMPTY)
+
 # $(call cov_build,NAME,VERILATOR ARGUMENTS) builds $(COV_DIR)/NAME/sim. Verilator skips a
 # model whose sources did not change. A model that does not build is deleted.
 define cov_build
@@ -54,7 +55,8 @@ define cov_build
 $(COV_DIR)/$(1)/sim:
 	@mkdir -p $(COV_DIR)/$(1)
 	@echo "coverage model $(1)"
-	@start=$$$$(date +%s); if ! $(if $(filter-out top,$(1)),$(COV_UNIT_NICE)) $(VERILATOR) $(2) --Mdir $(COV_DIR)/$(1) \
+	@start=$$$$(date +%s); \
+	if ! $(if $(filter-out top,$(1)),$(COV_UNIT_NICE)) $(VERILATOR) $(2) --Mdir $(COV_DIR)/$(1) \
 		-o sim > $(COV_DIR)/$(1)/build.log 2>&1; then \
 		rm -f $$@; echo "coverage model $(1) did not build"; tail -n 20 $(COV_DIR)/$(1)/build.log; \
 	else echo "coverage model $(1) took $$$$(( $$$$(date +%s) - start )) s"; fi
@@ -63,7 +65,6 @@ endef
 # $(call cov_run,TEST,MODEL,ARGUMENTS) runs a model into $(COV_DATA)/TEST.dat and records
 # PASS or FAIL in $(COV_DATA)/TEST.result
 define cov_run
-COV_RESULTS += $(COV_DATA)/$(1).result
 $(COV_DATA)/$(1).result: $(COV_DIR)/$(2)/sim $(if $(filter top,$(2)),| $(TOP_CLIPS))
 	@mkdir -p $(COV_DATA) $(COV_DIR)/logs
 	@rm -f $(COV_DATA)/$(1).dat
@@ -75,8 +76,6 @@ $(COV_DATA)/$(1).result: $(COV_DIR)/$(2)/sim $(if $(filter top,$(2)),| $(TOP_CLI
 	then echo "PASS $$$$(cat $(COV_DATA)/$(1).time)" > $$@; \
 	else echo "FAIL $$$$(cat $(COV_DATA)/$(1).time)" > $$@; echo "coverage run $(1) failed"; fi
 endef
-
-COV_RESULTS :=
 
 # top level
 $(eval $(call cov_build,top,$(COV_TOP_FLAGS) --top-module $(top_TOP) \
@@ -123,7 +122,8 @@ define cov_report
 	if [ -n "$$unknown" ]; then echo "coverage: runs that are no test:$$unknown" >&2; exit 1; fi
 	@rm -rf $(COV_DATA) && mkdir -p $(COV_DATA)
 	@start=$$(date +%s); status=0; \
-	$(MAKE) --no-print-directory -j $(COV_JOBS) $(if $(filter $(COV_TOP_TESTS),$(1)),$(COV_DIR)/top/sim) \
+	$(MAKE) --no-print-directory -j $(COV_JOBS) \
+		$(if $(filter $(COV_TOP_TESTS),$(1)),$(COV_DIR)/top/sim) \
 		$(patsubst %,$(COV_DATA)/%.result,$(1)) || status=1; \
 	failed=; known=; \
 	for run in $(1); do \
