@@ -580,8 +580,9 @@ no top-level test reaches.
 top-level build took 6 minutes (627 s of processor time) and the rest 3
 minutes, in which the two unit models were built and the 16 runs ran, the
 longest for 24 s. CI runs the target after ``make test``, whose clips it
-uses. ``make coverage-all`` took 20 minutes with four jobs on the same
-machine under a load average of 20 to 27.
+uses. With the run-time code built at -O2, ``make coverage-all`` ran its 102
+runs in 20 minutes with four jobs on the same machine under a load average of
+20 to 27.
 
 Formal proofs
 -------------
