@@ -330,13 +330,18 @@ module alt_me_cover
   end
 
   // traffic at the edge of an external reset
-  logic reset_armed = 1'b0;
+  logic reset_armed;
   logic rst_n_q;
   logic outstanding_before_q;
   logic res_valid_before_q;
 
+  alt_reset_armed u_reset_armed (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .armed(reset_armed)
+  );
+
   always_ff @(posedge clk) begin
-    if (!rst_n) reset_armed <= 1'b1;
     rst_n_q <= rst_n;
     outstanding_before_q <= outstanding_q != '0;
     res_valid_before_q <= res_valid;
