@@ -127,7 +127,7 @@ module alt_me_fetch_error_formal
   );
 
   logic unpack_edge_rd_en;
-  logic [EdgePairWidth-1:0] unpack_edge_rd_addr;
+  logic [EdgeGroupWidth-1:0] unpack_edge_rd_addr;
   logic unpack_write_valid;
   fetch_row_pair_t unpack_write_pair;
 
@@ -336,6 +336,7 @@ module alt_me_fetch_error_formal
   localparam int unsigned CmdCountWidth = $clog2(CmdFifoDepth + 1);
   localparam int unsigned BeatCountFifoWidth = $clog2(BeatFifoDepth + 1);
   localparam int unsigned RowWidth = WinRowWidth + 1;
+  localparam int unsigned FillRowWidth = $clog2(FillRows);
   localparam int unsigned MaxBeats = (7 * ChunkBytes + MaxRows * RowBytes10 - 1) / AxiBeatBytes + 1;
 
   typedef logic [RowWidth-1:0] row_t;
@@ -472,13 +473,24 @@ module alt_me_fetch_error_formal
       if (u_unpack.cmd_valid_u) begin
         a_held_shape :
         assert (well_formed(held) && !held_row[0] && held_row < RowWidth'(held.rows));
-        a_held_flags :
-        assert (u_unpack.first_new_u == row_new(
-            held, held_row
-        ) && u_unpack.second_new_u == row_new(
-            held, held_row + 1'b1
-        ) && u_unpack.lane1_valid_u == (held_row + 1'b1 < RowWidth'(held.rows)) &&
-            u_unpack.last_pair_u == (held_row + 2'd2 >= RowWidth'(held.rows)));
+
+        // a padded stripe moves a fill of eight rows at a time and keeps its load flags
+        if (held.padded) begin
+          a_held_fill :
+          assert (held_row[FillRowWidth-1:0] == '0 && u_unpack.first_new_u &&
+              u_unpack.second_new_u == held.second_new &&
+              u_unpack.lane1_valid_u == held.lane1_valid &&
+              u_unpack.last_pair_u == (held_row + RowWidth'(FillRows) >= RowWidth'(held.rows)));
+        end else begin
+          a_held_flags :
+          assert (u_unpack.first_new_u == row_new(
+              held, held_row
+          ) && u_unpack.second_new_u == row_new(
+              held, held_row + 1'b1
+          ) && u_unpack.lane1_valid_u == (held_row + 1'b1 < RowWidth'(held.rows)) &&
+              u_unpack.last_pair_u == (held_row + 2'd2 >= RowWidth'(held.rows)));
+        end
+
         a_held_window :
         assert (held.padded ? u_unpack.loaded_u == '0 && u_unpack.count_u == '0 :
             u_unpack.position_u == held_chunks[2:0] && u_unpack.loaded_u <= held.beats &&
