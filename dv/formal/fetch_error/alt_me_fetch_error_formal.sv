@@ -312,7 +312,7 @@ module alt_me_fetch_error_formal
     end
   end
 
-  // reachability of an error flag on the tracked command, then a command after it
+  // reachability of an error flag on the tracked command, then a command or a fill after it
   logic seen_error_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -327,6 +327,7 @@ module alt_me_fetch_error_formal
     if (rst_n) begin
       c_error_then_next :
       cover (seen_error_done && fetch_ctrl_done_valid && !fetch_ctrl_done_error);
+      c_error_then_fill : cover (seen_error_done && fetch_win_wr_valid && fetch_win_wr.fill);
     end
   end
 
