@@ -598,7 +598,8 @@ Each wrapper also asserts invariants on the internal state of its unit (queue
 pointers against occupancy, the descriptors in flight against the pop order,
 the slot states against the progress of the engines, the commands in flight
 against the window of each slot, the read position of the unpacker against the
-beats it has taken, the charge and pass counts of each TZ context), which make the properties inductive at depth 1. The
+beats it has taken and its row against the fills, the charge and pass counts
+of each TZ context), which make the properties inductive at depth 1. The
 invariants are proved with the properties. A failed property is reported with
 its step and a trace in the task folder. An induction step that fails without
 a counterexample ends as unknown, which fails the target as well. The register
@@ -618,12 +619,14 @@ The fetcher proof takes the command queue, the read data queue, the unpacker
 and the store writer of ``alt_me_fetch``, with the read channel glue of the
 fetcher copied into the wrapper. The wrapper hands over unpack commands as the
 planner builds them from one stripe (window or current block, padded or not, 8
-or 10 bits, any start chunk, one to four fetched rows), and an abstract memory
-returns the beats of the queued commands in order, with random stalls that
-hold the beat, and may answer SLVERR or DECERR on any beat. One command chosen
-by the solver is followed from its push to its done pulse. The register proof
-drives the APB port freely and follows one accepted push chosen by the solver
-through the descriptor queue.
+or 10 bits, any start chunk, one to four fetched rows) in any order, and an
+abstract memory returns the beats of the queued commands in order, with random
+stalls that hold the beat, and may answer SLVERR or DECERR on any beat. A
+padded stripe takes no beats and is written as 25 fills of eight rows from the
+four edge banks, while a stripe read from memory is written two rows at a time.
+One command chosen by the solver is followed from its push to its done pulse.
+The register proof drives the APB port freely and follows one accepted push
+chosen by the solver through the descriptor queue.
 
 Every property is also written as a concurrent assertion in the checker of its
 unit in ``dv/sva``, so each simulation that binds the checkers checks it as
@@ -718,7 +721,8 @@ Tasks                  Properties                                 Size          
                        stall.
 ``fetch_error_cover``  A command with a read error on one of      as the proof      cover, 16    none, reachability
                        two or more beats is followed by a
-                       command done without error.
+                       command done without error, and in
+                       another trace by a fill write.
 ``regs_cover``         The token leaves a descriptor queue that   as the proof      cover, 16    none, reachability
                        refused a push meanwhile.
 ``tz_control_cover``   A PU at cap 33 takes three passes and      one context,      cover, 32    none, reachability
