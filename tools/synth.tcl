@@ -1,5 +1,5 @@
 set settings [dict create define {} parameters {} blackboxes {} reset {} libs {} dont_use {} \
-  paths 8 threads 1 memory_bits 4096]
+  paths 8 threads 1 memory_bits 4096 hierarchy 0]
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> name value]} {
     error "synth: argument $word is not name=value"
@@ -39,6 +39,11 @@ proc list_files {list_file} {
 # libraries, the first sets the units and macros come last
 read_liberty -dont_use [dict get $settings dont_use] {*}[dict get $settings libs]
 
+# every module kept and grouped after optimization across the borders, for area by module
+if {[dict get $settings hierarchy]} {
+  set_keep_hierarchy -all -across
+}
+
 set options [list -top [dict get $settings top] -ignore_assertions]
 foreach define [dict get $settings define] {
   lappend options -define $define
@@ -67,6 +72,9 @@ write_netlist $out/netlist.v
 report_results > $out/results.rpt
 report_design_area > $out/area.rpt
 report_cell_usage -flat > $out/cells.rpt
+if {[dict get $settings hierarchy]} {
+  report_cell_usage > $out/modules.rpt
+}
 report_memories > $out/memories.rpt
 report_estimate -path_count 4 > $out/estimate.rpt
 report_checks -path_count [dict get $settings paths] -digits 1 > $out/paths.rpt

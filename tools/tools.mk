@@ -52,7 +52,8 @@ ELAB_CMD = gatesyn lint --top $(ELAB_TOP) --rules chip --no-latches \
 # Libraries, unused cells and the memory limit come from the layout config, so synthesis sees
 # the same slow corner with the memory macros last. The clock gate cell is instantiated by hand,
 # so it is left usable.
-SYNTH_DIR := $(BUILD)/synth
+SYNTH_DIR ?= $(BUILD)/synth
+SYNTH_HIERARCHY ?= 0
 SYNTH_UNIT_TABLE := syn/units.txt
 comma := ,
 SYNTH_UNIT_ROWS := $(shell sed 's/\#.*//' $(SYNTH_UNIT_TABLE) | \
@@ -61,17 +62,13 @@ synth_unit_row = $(subst $(comma), ,$(filter $(1)$(comma)%,$(SYNTH_UNIT_ROWS)))
 synth_unit_parameters = $(foreach word,$(wordlist 3,99,$(call synth_unit_row,$(1))),$\
 	$(if $(findstring =,$(word)),$(word)))
 synth_unit_boxes = $(patsubst blackbox:%,%,$(filter blackbox:%,$(call synth_unit_row,$(1))))
-SYNTH_UNITS ?= $(foreach row,$(SYNTH_UNIT_ROWS),$(firstword $(subst $(comma), ,$(row))))
+synth_unit_name = $(firstword $(subst $(comma), ,$(1)))
+SYNTH_ALL_UNITS := $(foreach row,$(SYNTH_UNIT_ROWS),$(call synth_unit_name,$(row)))
+SYNTH_UNITS ?= $(foreach row,$(SYNTH_UNIT_ROWS),$\
+	$(if $(findstring $(comma)part:,$(row)),,$(call synth_unit_name,$(row))))
 LAYOUT_FLOW = env -u MAKEFLAGS -u MAKELEVEL make --no-print-directory -f $$FLOW_HOME/Makefile \
 	DESIGN_CONFIG=$(ROOT)/$(LAYOUT_CONFIG) DESIGN_NAME=$(SYNTH_TOP) WORK_HOME=$(ROOT)/$(PNR_DIR)
 layout_variable = $$($(LAYOUT_FLOW) print-$(1) | sed -n 's/^$(1): //p')
-
-# one unit alone is also the top for layout and equivalence
-ifeq ($(words $(SYNTH_UNITS)),1)
-SYNTH_TOP := $(word 2,$(call synth_unit_row,$(SYNTH_UNITS)))
-SYNTH_UNIT_DIR := $(SYNTH_DIR)/$(SYNTH_UNITS)
-SYNTH_NETLIST = $(SYNTH_UNIT_DIR)/netlist.v
-endif
 
 .PHONY: synth-settings
 synth-settings:
@@ -102,7 +99,7 @@ synth-$(1): synth-settings
 		"parameters=$(call synth_unit_parameters,$(1))" "blackboxes=$(call synth_unit_boxes,$(1))" \
 		list=$(SYNTH_LIST) \
 		define=$(SYNTH_DEFINE) sdc=$(SYNTH_SDC) reset=$(SYNTH_RESET) out=$(SYNTH_DIR)/$(1) \
-		threads=$(SIM_JOBS) "$$$${settings[@]}" > $(SYNTH_DIR)/$(1)/synth.log 2>&1; then \
+		threads=$(SIM_JOBS) hierarchy=$(SYNTH_HIERARCHY) "$$$${settings[@]}" > $(SYNTH_DIR)/$(1)/synth.log 2>&1; then \
 		grep -v '^Warning' $(SYNTH_DIR)/$(1)/synth.log | tail -n 20 >&2; \
 		echo "synth: $(1) did not synthesize" >&2; exit 1; fi
 	@log=$(SYNTH_DIR)/$(1)/synth.log; \
@@ -111,7 +108,7 @@ synth-$(1): synth-settings
 		$$$$log); \
 	echo "speed first slack $$$${speed:-none}" > $(SYNTH_DIR)/$(1)/speed.rpt
 endef
-$(foreach unit,$(SYNTH_UNITS),$(eval $(call synth_unit,$(unit))))
+$(foreach unit,$(SYNTH_ALL_UNITS),$(eval $(call synth_unit,$(unit))))
 
 synth: $(addprefix synth-,$(SYNTH_UNITS))
 
@@ -127,56 +124,65 @@ define SYNTH_RECIPE
 	exit $$status
 endef
 
-# Layout runs the stock flow on the placer and router, from the synthesized netlist. The flow
-# is given that netlist and the constraints as its synthesis results, so it starts at the
-# floorplan.
-PNR_RESULTS = $(PNR_DIR)/results/asap7/$(LAYOUT_NAME)/base
-PNR_LOGS = $(PNR_DIR)/logs/asap7/$(LAYOUT_NAME)/base
+# Layout runs the stock flow on the placer and router, one unit at a time, from that unit's
+# synthesized netlist. The flow is given the netlist and the constraints as its synthesis
+# results, so it starts at the floorplan. Every unit is laid out but the clusters marked
+# layout:parts, which are laid out as the rows that name them in part:, in table order.
+PNR_UNITS ?= $(foreach row,$(SYNTH_UNIT_ROWS),$\
+	$(if $(findstring $(comma)layout:parts,$(row)),,$(call synth_unit_name,$(row))))
+PNR_JOBS ?= $(SIM_JOBS)
+pnr_results = $(PNR_DIR)/$(1)/results/asap7/$(LAYOUT_NAME)/base
+pnr_flow = env -u MAKEFLAGS -u MAKELEVEL make --no-print-directory -f $$FLOW_HOME/Makefile \
+	DESIGN_CONFIG=$(ROOT)/$(LAYOUT_CONFIG) DESIGN_NAME=$(word 2,$(call synth_unit_row,$(1))) \
+	WORK_HOME=$(ROOT)/$(PNR_DIR)/$(1) OPENROAD_EXE=$$(command -v laypnr)
+pnr_usage = /usr/bin/time -a -o $(PNR_DIR)/$(1)/usage.txt -f "$(2) %e s %M KB"
 
-define PNR_RECIPE
-	@test $(words $(SYNTH_UNITS)) -eq 1 || \
-		{ echo "pnr: name one unit of $(SYNTH_UNIT_TABLE) in SYNTH_UNITS" >&2; exit 1; }
-	@rm -rf $(PNR_DIR) && mkdir -p $(PNR_RESULTS)
-	@cp $(SYNTH_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
-	@cp $(SYNTH_SDC) $(PNR_RESULTS)/1_2_yosys.sdc
-	$(LAYOUT_FLOW) OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$$(nproc) \
-		SYNTH_NETLIST_FILES=$(ROOT)/$(SYNTH_NETLIST) \
-		-o $(ROOT)/$(PNR_RESULTS)/1_2_yosys.v -o $(ROOT)/$(PNR_RESULTS)/1_2_yosys.sdc finish
-	@python3 -c 'import json, sys; \
-		route = json.load(open("$(PNR_LOGS)/5_2_route.json")); \
-		final = json.load(open("$(PNR_LOGS)/6_report.json")); \
-		checks = {"router drc errors": route["detailedroute__route__drc_errors"] == 0, \
-			"setup slack": final["finish__timing__setup__ws"] >= 0, \
-			"hold slack": final["finish__timing__hold__ws"] >= 0, \
-			"setup violations": final["finish__timing__drv__setup_violation_count"] == 0, \
-			"hold violations": final["finish__timing__drv__hold_violation_count"] == 0}; \
-		[print("pnr:", name, "ok" if good else "FAILED") for name, good in checks.items()]; \
-		sys.exit(0 if all(checks.values()) else 1)'
-	$(LAYOUT_FLOW) OPENROAD_EXE=$$(command -v laypnr) run RUN_SCRIPT=$(ROOT)/syn/layout_check.tcl \
-		RUN_LOG_NAME_STEM=7_layout_check
-	$(call EQ_RECIPE,$(PNR_RESULTS)/6_final.v)
-endef
+# $(call pnr_unit,UNIT) synthesizes one unit, lays it out, checks the routed layout at both
+# corners and proves the routed netlist equal to the RTL. Each step that fails is noted and the
+# next one still runs, and the summary at the end fails on a missing or failing report.
+define pnr_unit
+.PHONY: pnr-$(1)
+pnr-$(1):
+	@rm -rf $(PNR_DIR)/$(1) && mkdir -p $(call pnr_results,$(1))
+	@$(call pnr_usage,$(1),synthesis) $(MAKE) --no-print-directory synth-$(1) || \
+		echo "synthesis failed" >> $(PNR_DIR)/$(1)/failed.txt
+	@echo "pnr $(1)"
+	@cp $(SYNTH_DIR)/$(1)/netlist.v $(call pnr_results,$(1))/1_2_yosys.v || true
+	@cp $(SYNTH_SDC) $(call pnr_results,$(1))/1_2_yosys.sdc
+	@$(call pnr_usage,$(1),layout) $$(call pnr_flow,$(1)) NUM_CORES=$(PNR_JOBS) \
+		SYNTH_NETLIST_FILES=$(ROOT)/$(SYNTH_DIR)/$(1)/netlist.v \
+		-o $(ROOT)/$(call pnr_results,$(1))/1_2_yosys.v \
+		-o $(ROOT)/$(call pnr_results,$(1))/1_2_yosys.sdc finish > $(PNR_DIR)/$(1)/layout.log 2>&1 || \
+		{ echo "layout failed" >> $(PNR_DIR)/$(1)/failed.txt; tail -n 20 $(PNR_DIR)/$(1)/layout.log; }
+	@$(call pnr_usage,$(1),check) $$(call pnr_flow,$(1)) run RUN_SCRIPT=$(ROOT)/syn/layout_check.tcl \
+		RUN_LOG_NAME_STEM=7_layout_check > $(PNR_DIR)/$(1)/check.log 2>&1 || \
+		echo "layout check failed" >> $(PNR_DIR)/$(1)/failed.txt
+	@$(call pnr_usage,$(1),equivalence) $(MAKE) --no-print-directory eq-$(1) \
+		> $(PNR_DIR)/$(1)/equivalence.log 2>&1 || \
+		{ echo "equivalence failed" >> $(PNR_DIR)/$(1)/failed.txt; tail -n 20 $(PNR_DIR)/$(1)/equivalence.log; }
+	@python3 syn/pnr_report.py $(PNR_DIR)/$(1)
 
-# Equivalence of a netlist with the RTL from a reset of four clocks. Registers are not paired
-# one to one, because synthesis removes those that the reset leaves constant (unwritable mode
-# bits). The checker refuses inputs in its working folder, so they are copied one folder below it.
-EQ_DIR := $(BUILD)/eq
-define EQ_RECIPE
-	@rm -rf $(EQ_DIR) && mkdir -p $(EQ_DIR)/in
-	@cp $(1) $(EQ_DIR)/in/netlist.v
-	@cp -r $(SYNTH_UNIT_DIR)/stages $(EQ_DIR)/in/stages
-	@set -f; libs=$(call layout_variable,WC_LIB_FILES); \
-	gatesyn ref --top $(SYNTH_TOP) -D $(SYNTH_DEFINE) \
-		$(addprefix -G ,$(call synth_unit_parameters,$(SYNTH_UNITS))) \
-		$(addprefix --blackbox ,$(call synth_unit_boxes,$(SYNTH_UNITS))) \
-		-F $(SYNTH_LIST) $$(printf -- '--lib %s ' $$libs) \
-		-o $(EQ_DIR)/in/reference.v --findings $(EQ_DIR)/reference.found; \
+# Equivalence of the routed netlist with the RTL from a reset of four clocks. Registers are not
+# paired one to one, because synthesis removes those that the reset leaves constant (unwritable
+# mode bits). The checker refuses inputs in its working folder, so they are copied one folder
+# below it. Only a proof writes the verdict file.
+.PHONY: eq-$(1)
+eq-$(1):
+	@rm -rf $(PNR_DIR)/$(1)/eq && mkdir -p $(PNR_DIR)/$(1)/eq/in
+	@cp $(call pnr_results,$(1))/6_final.v $(PNR_DIR)/$(1)/eq/in/netlist.v
+	@cp -r $(SYNTH_DIR)/$(1)/stages $(PNR_DIR)/$(1)/eq/in/stages
+	@set -f; libs=$$(call layout_variable,WC_LIB_FILES); \
+	gatesyn ref --top $(word 2,$(call synth_unit_row,$(1))) -D $(SYNTH_DEFINE) \
+		$(addprefix -G ,$(call synth_unit_parameters,$(1))) \
+		$(addprefix --blackbox ,$(call synth_unit_boxes,$(1))) \
+		-F $(SYNTH_LIST) $$$$(printf -- '--lib %s ' $$$$libs) \
+		-o $(PNR_DIR)/$(1)/eq/in/reference.v --findings $(PNR_DIR)/$(1)/eq/reference.found; \
 	{ echo "input_paths:"; \
 	echo "  - ['in/reference.v', 'in/reference.v.boxes']"; \
 	echo "  - ['in/netlist.v', 'in/reference.v.boxes']"; \
-	echo "verilog_design1_top: '$(SYNTH_TOP)'"; \
-	echo "verilog_design2_top: '$(SYNTH_TOP)'"; \
-	echo "liberty_files: [$$(printf "'%s', " $$libs | sed 's/, $$//')]"; \
+	echo "verilog_design1_top: '$(word 2,$(call synth_unit_row,$(1)))'"; \
+	echo "verilog_design2_top: '$(word 2,$(call synth_unit_row,$(1)))'"; \
+	echo "liberty_files: [$$$$(printf "'%s', " $$$$libs | sed 's/, $$$$//')]"; \
 	echo "mode: reset"; \
 	echo "registers: free"; \
 	echo "reset: {$(SYNTH_RESET): 0}"; \
@@ -186,6 +192,20 @@ define EQ_RECIPE
 	echo "coarse_cells: true"; \
 	echo "clock: ['clk']"; \
 	echo "hints: ['in/stages']"; \
-	echo "budget_wall_s: 3600"; } > $(EQ_DIR)/job.yaml
-	cd $$(realpath $(EQ_DIR)) && eqcheck --config job.yaml
+	echo "budget_wall_s: 3600"; } > $(PNR_DIR)/$(1)/eq/job.yaml
+	@cd $$$$(realpath $(PNR_DIR)/$(1)/eq) && eqcheck --config job.yaml
+	@echo "equivalence proved" > $(PNR_DIR)/$(1)/equivalence.txt
+endef
+$(foreach unit,$(SYNTH_ALL_UNITS),$(eval $(call pnr_unit,$(unit))))
+
+# every unit in turn, whatever the one before gave, then one line per unit
+define PNR_RECIPE
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+		$(MAKE) --no-print-directory pnr-$$unit > /dev/null 2>&1 || status=1; \
+		python3 syn/pnr_report.py --no-header $(PNR_DIR)/$$unit || true; \
+	done; \
+	python3 syn/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_UNITS)) > $(PNR_DIR)/summary.txt || status=1; \
+	cat $(PNR_DIR)/summary.txt; \
+	exit $$status
 endef
