@@ -18,7 +18,7 @@ endif
 ELAB_LIST := rtl/alt_me.f
 ELAB_TOP := alt_me_top
 
-# synthesis and layout of one top, whole or a unit
+# synthesis and layout, unit by unit
 SYNTH_TOP ?= alt_me_top
 SYNTH_LIST ?= rtl/alt_me.f
 SYNTH_RESET ?= rst_n
@@ -115,7 +115,7 @@ test-summary:
 synth:
 	$(SYNTH_RECIPE)
 
-pnr: synth
+pnr:
 	$(PNR_RECIPE)
 
 clean:

@@ -27,7 +27,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # floorplan and placement
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
-export MACRO_PLACE_HALO = 2 2
+# A test top with regfile macros routed clean with a halo of 6 um around each macro and not
+# with the flow's 2 um.
+export MACRO_PLACE_HALO = 6 6
 
 # the fake memories have no layout
 export GDS_ALLOW_EMPTY = fake.*

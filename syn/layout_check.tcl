@@ -3,11 +3,53 @@ load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]
 read_spef $::env(RESULTS_DIR)/6_final.spef
 
+set block [ord::get_db_block]
+set micron [$block getDbUnitsPerMicron]
+set report [open $::env(REPORTS_DIR)/7_layout_check.rpt w]
 set failed 0
+
+# cells and macros without fill, and the share of the core they take
+set cells 0
+set area 0.0
+foreach instance [$block getInsts] {
+  set master [$instance getMaster]
+  if {[$master isFiller]} {
+    continue
+  }
+  incr cells
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $micron / $micron}]
+}
+set core [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / $micron / $micron}]
+puts $report "cells $cells"
+puts $report [format "area %.1f" $area]
+puts $report [format "utilization %.1f" [expr {100.0 * $area / $core_area}]]
+
+# signal nets of two or more pins, with and without routed metal
+set routed 0
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  } else {
+    incr routed
+  }
+}
+puts $report "routed nets $routed"
+puts $report "unrouted nets $unrouted"
+if {$unrouted != 0} {
+  incr failed
+}
 
 # opens and dead ends in the routed metal
 set wiring_faults [check_wiring]
-puts "layout: wiring faults $wiring_faults"
+puts $report "wiring faults $wiring_faults"
 if {$wiring_faults != 0} {
   incr failed
 }
@@ -16,12 +58,13 @@ if {$wiring_faults != 0} {
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
     set slack [worst_slack -$delay -corner $corner]
-    puts [format "layout: %s %s worst slack %.1f" $corner $check $slack]
+    puts $report [format "%s %s slack %.1f" $corner $check $slack]
     if {$slack < 0} {
       incr failed
     }
   }
 }
+close $report
 
 if {$failed != 0} {
   puts "layout: $failed checks failed"
