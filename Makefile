@@ -27,6 +27,7 @@ SYNTH_SDC := syn/alt_me.sdc
 LAYOUT_CONFIG := syn/config.mk
 LAYOUT_NAME := alt_me
 PNR_DIR := $(BUILD)/pnr
+AREA_DIR := $(BUILD)/area
 
 include tools/tools.mk
 
@@ -38,7 +39,7 @@ LINT_WAIVERS := rtl/lint_waivers.vlt
 SLANG_FLAGS := -q -Wextra -Werror
 FORMAT_FILES = $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh' -o -name '*.v'))
 
-.PHONY: all lint format elab test test-start test-summary coverage formal mutants synth pnr clean
+.PHONY: all lint format elab test test-start test-summary coverage formal mutants synth pnr area clean
 
 all: lint test elab
 
@@ -117,6 +118,13 @@ synth:
 
 pnr:
 	$(PNR_RECIPE)
+
+# cells, registers and area by submodule of the clusters' parts, each kept as a module
+AREA_UNITS ?= $(shell awk '$$NF ~ /^part:/ { print $$1 }' $(SYNTH_UNIT_TABLE))
+area:
+	@$(MAKE) --no-print-directory SYNTH_DIR=$(AREA_DIR) SYNTH_HIERARCHY=1 \
+		$(addprefix synth-,$(AREA_UNITS))
+	python3 syn/area_report.py $(addprefix $(AREA_DIR)/,$(AREA_UNITS)) | tee $(AREA_DIR)/summary.txt
 
 clean:
 	rm -rf $(BUILD)
