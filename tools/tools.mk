@@ -164,8 +164,10 @@ pnr-$(1):
 
 # Equivalence of the routed netlist with the RTL from a reset of four clocks. Registers are not
 # paired one to one, because synthesis removes those that the reset leaves constant (unwritable
-# mode bits). The checker refuses inputs in its working folder, so they are copied one folder
-# below it. Only a proof writes the verdict file.
+# mode bits). The check proves that every run of the netlist from reset is a run of the RTL,
+# whose registers without reset may power up as suits, because synthesis replaces such a
+# register by a constant where that constant is all it is ever loaded with. The checker refuses inputs in its working
+# folder, so they are copied one folder below it. Only a proof writes the verdict file.
 .PHONY: eq-$(1)
 eq-$(1):
 	@rm -rf $(PNR_DIR)/$(1)/eq && mkdir -p $(PNR_DIR)/$(1)/eq/in
@@ -183,7 +185,7 @@ eq-$(1):
 	echo "verilog_design1_top: '$(word 2,$(call synth_unit_row,$(1)))'"; \
 	echo "verilog_design2_top: '$(word 2,$(call synth_unit_row,$(1)))'"; \
 	echo "liberty_files: [$$$$(printf "'%s', " $$$$libs | sed 's/, $$$$//')]"; \
-	echo "mode: reset"; \
+	echo "mode: replace"; \
 	echo "registers: free"; \
 	echo "reset: {$(SYNTH_RESET): 0}"; \
 	echo "reset_cycles: 4"; \
