@@ -52,27 +52,37 @@ A unit that the top level instantiates several times is built once, and the
 four 8x8 clusters and their window replicas are represented by the one of
 quadrant 0. The other quadrants differ only in constants of their row range.
 
-=============  ======================  ==========================================
-Unit           Top                     Parameters
-=============  ======================  ==========================================
-shell          ``alt_me_top``          Clusters and stores kept as black boxes
-regs           ``alt_me_regs``
-ctu_ctrl       ``alt_me_ctu_ctrl``
-fetch          ``alt_me_fetch``
-partition      ``alt_me_partition``
-win_store8     ``alt_me_win_store``    ``N=8 RowFirst=0 RowCount=168``
-win_store16    ``alt_me_win_store``    ``N=16``
-win_store32    ``alt_me_win_store``    ``N=32``
-win_store64    ``alt_me_win_store``    ``N=64``
-cur_store8     ``alt_me_cur_store``    ``N=8``
-cur_store16    ``alt_me_cur_store``    ``N=16``
-cur_store32    ``alt_me_cur_store``    ``N=32``
-cur_store64    ``alt_me_cur_store``    ``N=64``
-cluster8       ``alt_me_cluster``      ``N=8 Part=0``
-cluster16      ``alt_me_cluster``      ``N=16 Part=0``
-cluster32      ``alt_me_cluster``      ``N=32``
-cluster64      ``alt_me_cluster``      ``N=64``
-=============  ======================  ==========================================
+=============  ======================  ================================  ====================
+Unit           Top                     Parameters                        Layout
+=============  ======================  ================================  ====================
+regs           ``alt_me_regs``                                           Whole
+ctu_ctrl       ``alt_me_ctu_ctrl``                                       Whole
+fetch          ``alt_me_fetch``                                          Whole
+partition      ``alt_me_partition``                                      Whole
+cur_store8     ``alt_me_cur_store``    ``N=8``                           Whole
+cur_store16    ``alt_me_cur_store``    ``N=16``                          Whole
+cur_store32    ``alt_me_cur_store``    ``N=32``                          Whole
+cur_store64    ``alt_me_cur_store``    ``N=64``                          Whole
+win_store8     ``alt_me_win_store``    ``N=8 RowFirst=0 RowCount=168``   Whole
+win_store16    ``alt_me_win_store``    ``N=16``                          Whole
+win_store32    ``alt_me_win_store``    ``N=32``                          Whole
+win_store64    ``alt_me_win_store``    ``N=64``                          Whole
+shell          ``alt_me_top``          Clusters and stores kept as       Whole
+                                       black boxes
+cluster8       ``alt_me_cluster``      ``N=8 Part=0``                    As tz8, interp8, fme8
+cluster16      ``alt_me_cluster``      ``N=16 Part=0``                   As tz16, interp16,
+                                                                         fme16
+cluster32      ``alt_me_cluster``      ``N=32``                          As tz32, interp32,
+                                                                         fme32
+cluster64      ``alt_me_cluster``      ``N=64``                          As tz64, interp64,
+                                                                         fme64
+tzN            ``alt_me_tz_engine``    As the cluster of size N          Whole
+interpN        ``alt_me_interp``       As the cluster of size N          Whole
+fmeN           ``alt_me_fme_cost``     As the cluster of size N          Whole
+=============  ======================  ================================  ====================
+
+A part (``tzN``, ``interpN``, ``fmeN``) is synthesized alone only for layout
+and for the area by submodule. ``make synth`` builds the clusters whole.
 
 The shell holds the register unit, the CTU controller, the fetcher, the
 partition comparator and the reset synchronizer with their connections, so
@@ -197,6 +207,174 @@ Run time                         1 minute 52 seconds
 The equivalence check does not pair registers one to one, because synthesis
 removes the register bits that the reset leaves constant (the unwritable bits
 of the mode register).
+
+Area by submodule
+-----------------
+
+The parts of each cluster size were synthesized by ``make area`` with every
+module kept, after optimization across the module borders, so that each cell
+and register is counted in the module that holds it. Registers are the
+flip-flop cells. The sum of a cluster's three parts differs from the flat
+cluster run of the results table by up to 10% (515,000 cells against 468,000
+at 8x8, 606,000 against 618,000 at 16x16, 1,282,000 against 1,283,000 at
+32x32 and 1,972,000 against 1,923,000 at 64x64), and the registers by at
+most 2.6%. Figures are in thousands.
+
+TZ engine, with its 16 SAD trees, the SAD datapath that holds the current
+rows and the accumulators, the candidate issue, the search control with its
+rate terms, and the compare tree:
+
+================================  ======  ======  ======  ======  ======  ======  ======  ======
+Size                                   8x8            16x16           32x32           64x64
+--------------------------------  --------------  --------------  --------------  --------------
+Submodule                          Cells    Regs   Cells    Regs   Cells    Regs   Cells    Regs
+================================  ======  ======  ======  ======  ======  ======  ======  ======
+SAD trees (16)                      12.1     1.9    24.5     3.6    49.9     7.4    99.5    14.5
+SAD rows and accumulators           23.8     5.1    45.4     8.9    83.0    15.9   127.2    21.1
+Issue                               13.2     3.1    27.9     4.3    34.9     6.9    82.9    12.0
+Control with rate                   15.6     4.6     8.8     2.5     9.1     2.5     6.4     1.6
+Compare                              4.1     0.8     4.1     0.7     3.9     0.7     3.9     0.7
+Engine top                           6.3     0.2     6.6     0.2     9.2     0.2    13.8     0.2
+Total                               75.0    15.6   117.4    20.3   190.1    33.7   333.7    50.1
+================================  ======  ======  ======  ======  ======  ======  ======  ======
+
+Interpolation, with the horizontal filter, the vertical column filters, the
+raw block and intermediate row buffers (RAM wrappers), and the tap rows and
+control of the unit itself:
+
+================================  ======  ======  ======  ======  ======  ======  ======  ======
+Size                                   8x8            16x16           32x32           64x64
+--------------------------------  --------------  --------------  --------------  --------------
+Submodule                          Cells    Regs   Cells    Regs   Cells    Regs   Cells    Regs
+================================  ======  ======  ======  ======  ======  ======  ======  ======
+Horizontal filter                    9.5     1.7    16.6     3.1    30.7     5.8    59.1    11.3
+Vertical column filters             81.6    13.2    73.5    12.6   143.2    24.5   320.9    48.4
+Vertical rounding and output         8.0     0.8     6.5     0.7    12.6     1.3    24.2     2.6
+Block and intermediate buffers      51.7    17.4   125.7    40.8   375.7   113.8   202.9    63.4
+Tap rows and control                24.0     4.3    45.0     8.0    85.9    15.4   170.2    30.3
+Total                              174.9    37.3   267.3    65.1   648.2   160.9   777.2   156.0
+================================  ======  ======  ======  ======  ======  ======  ======  ======
+
+Refinement cost, with its lanes (14 at 8x8, where each pass filters two
+vertical fractions, and 7 otherwise), their adder trees, the rate terms, the
+select of the best position and the buffer of current rows:
+
+================================  ======  ======  ======  ======  ======  ======  ======  ======
+Size                                   8x8            16x16           32x32           64x64
+--------------------------------  --------------  --------------  --------------  --------------
+Submodule                          Cells    Regs   Cells    Regs   Cells    Regs   Cells    Regs
+================================  ======  ======  ======  ======  ======  ======  ======  ======
+Lanes, SAD and SATD                210.0    29.1   174.1    27.9   372.7    54.9   744.9   109.0
+Lane trees                          22.9     4.3    22.2     3.9    46.2     7.4    90.9    14.4
+Rate                                 3.5     1.1     3.7     1.1     3.7     1.1     3.8     1.1
+Select                              18.3     3.8    18.2     3.8    18.1     3.8    18.0     3.8
+Current rows                         4.7     1.4     0.0     0.0     0.0     0.0     0.0     0.0
+Cost top                             5.6     1.1     3.2     0.6     3.2     0.6     3.2     0.6
+Total                              264.9    40.6   221.5    37.2   444.0    67.8   860.8   128.9
+================================  ======  ======  ======  ======  ======  ======  ======  ======
+
+The cluster's clock gate is one library clock-gate cell with the OR of four
+enables in front of it, outside every part.
+
+The top level has four 8x8 clusters, two 16x16, one 32x32 and one 64x64.
+Counted that way, the refinement cost units hold 2.81 million cells and
+430,000 registers, the interpolation units 2.66 million and 600,000, and the
+TZ engines 1.06 million and 190,000. Three items make up most of it:
+
+* The refinement lanes, with their trees, hold 2.58 million cells (38% of the
+  block) and 383,000 registers (30%). Each lane takes a whole PU row a cycle,
+  and its SATD column transform adds or subtracts the row's transform into all
+  64 coefficients of every 8x8 segment in every cycle. A 64x64 lane therefore
+  has 512 coefficient adders of 17 bits.
+* The interpolation buffers, which are RAM wrappers held in flops at every
+  size but for the 64x64 intermediate rows, hold 1.04 million cells and
+  328,000 registers (26% of the block's registers).
+* The vertical column filters of the interpolation hold 0.94 million cells,
+  one filter of eight taps for each of the 3 (N+1) fractional and N whole
+  columns.
+
+Sample arrays
+~~~~~~~~~~~~~
+
+The arrays below hold samples or coefficients beyond a pipeline's few stages.
+Sizes are the bits of one part, over all its copies. The RAM wrapper
+(``alt_ram_1r1w``) maps an array of over 4,096 bits to regfile macros where
+their tiling takes less area than flops (0.292 um2 a bit).
+
+=================================  =======  =======  =======  =======  ======================
+Array, in its module               8x8      16x16    32x32    64x64    Held in
+=================================  =======  =======  =======  =======  ======================
+Raw block rows, ``u_raw`` of       2,560    7,680    19,200   57,600   Wrapper, flops
+``alt_me_interp``
+Intermediate rows, ``u_buffer``    8,192    23,424   76,160   270,720  Wrapper, flops; 656
+of ``alt_me_interp``                                                   macros at 64x64
+Tap rows, ``taps_frac_s2`` and     4,096    7,808    15,232   30,080   Flops
+``taps_whole_s2`` of
+``alt_me_interp``
+Column products, ``product_s1``    12,240   11,688   22,824   45,096   Flops
+of ``alt_me_interp_column``
+SATD coefficients,                 15,232   15,232   30,464   60,928   Flops
+``coefficient_q`` of
+``alt_me_fme_lane``
+SATD pairs, ``pair_s4`` of         8,064    8,064    16,128   32,256   Flops
+``alt_me_fme_lane``
+Current rows, ``u_cur`` of         1,280    5,120    20,480   81,920   Wrapper, flops at 8x8;
+``alt_me_fme_cost``                                                    4, 5 and 10 macros
+Current PU lines, ``line_q`` of    2,560    5,120    9,600    9,600    Flops
+``alt_me_tz_sad``
+Current rows at the trees,         1,280    2,560    5,120    10,240   Flops
+``current_row_q`` of
+``alt_me_tz_sad``
+=================================  =======  =======  =======  =======  ======================
+
+The raw block rows are the window block of the PU with its filter margin,
+written 16 rows a beat into 16 banks and read one row a cycle by the
+horizontal filter. No bank has more than 3,600 bits (five words of 720 bits
+at 64x64), so each stays in flops. Merged into one array of 16 rows a word,
+it would still be five words deep, and its best macro tiling at 64x64 (251
+macros of 32x46) takes 20,686 um2 against 16,819 um2 of flops, so it stays in
+flops either way.
+
+The intermediate rows hold, for each row of the block, the three horizontal
+fractions of N+1 columns at 16 bits and the N whole samples at 10 bits. The
+16 bits are what the standard's intermediate values need. A bank stays in
+flops up to 32x32, where its five words of 1,904 bits take 2,780 um2 in flops
+against 3,461 um2 in the smallest tiling, and goes to 82 macros a bank at
+64x64.
+
+The tap rows are eight rows of the intermediate buffer after the bank
+rotation, registered once more in front of the column filters. The filters
+read every bit in every cycle, so no RAM can hold them. They repeat the
+buffer's own read register, and whether the rotation can move behind that
+register is a timing question for the interpolation unit.
+
+The column products are one pipeline stage of every column filter. The RTL
+holds each product at the sum width (23 bits for the fractions and 18 for the
+whole samples), although taps 0, 1, 6 and 7 weigh by at most 4 and taps 2
+and 5 by at most 11. Synthesis already merges most of the copied sign bits,
+keeping 188 registers a column on average at 8x8 against 219 declared.
+
+The SATD coefficients accumulate the column transform of every 8x8 segment.
+All 64 coefficients of a segment are read, updated and written in every row
+cycle, so a RAM with one read port cannot hold them. Their 17 bits are what a
+coefficient of 10-bit samples needs (64 times 1,023 is under 2^16). The
+pairs that follow are one pipeline stage of absolute values, read whole.
+
+The current rows of the refinement cost unit are a copy of the PU's current
+samples for two jobs, read one row a cycle. They sit behind the wrapper and
+go to macros from 16x16 on.
+
+The current PU lines of the SAD datapath hold the current rows of each PU
+context as a shift register, and each of the 16 banks reads its own depth in
+the same cycle. A RAM with one read port cannot serve them, so they stay in
+flops although they pass 4,096 bits at 16x16 and above. The current rows at
+the trees are one register a bank, a pipeline stage.
+
+Distortions are carried at 23 bits at every size, which a 64x64 SATD needs.
+At 8x8 a SAD needs 16 bits and a rounded SATD 17, so the 16 SAD accumulators
+of the TZ engine (``accumulator_q``) and the two accumulators of each
+refinement lane (``sad_acc_q``, ``satd_acc_q``) are 6 or 7 bits wider than
+their values there. That is a few hundred bits a part.
 
 Not run
 -------
