@@ -194,6 +194,7 @@ eq-$(1):
 	echo "coarse_cells: true"; \
 	echo "clock: ['clk']"; \
 	echo "hints: ['in/stages']"; \
+	echo "threads: $(PNR_JOBS)"; \
 	echo "budget_wall_s: 3600"; } > $(PNR_DIR)/$(1)/eq/job.yaml
 	@cd $$$$(realpath $(PNR_DIR)/$(1)/eq) && eqcheck --config job.yaml
 	@echo "equivalence proved" > $(PNR_DIR)/$(1)/equivalence.txt
