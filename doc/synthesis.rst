@@ -157,9 +157,18 @@ cur_store*   424 to 870  Write port inputs to the macro pins.
 Unit boundaries
 ---------------
 
-The paths between the shell's units are timed in the shell. The ports of the
-clusters and stores are bounded from the unit runs instead. Outputs settle at
-most 591 ps after the clock in a cluster, 157 ps in a store, 206 ps in the CTU
+Every unit and part is timed alone, with the block's port budgets on its
+ports (625 ps of input and output delay against a period of 2,083 ps). Paths
+between units are bounded by those budgets and are not timed together,
+neither in synthesis nor in layout, and no timing model of a laid-out unit is
+used at a higher level. Inside the shell the paths between the register unit,
+the CTU controller, the fetcher and the partition comparator are timed in
+place. Inside a cluster the paths between the TZ engine, the interpolation
+unit and the refinement cost unit cross part ports and are bounded the same
+way.
+
+The synthesis runs give the ports' own delays. Outputs settle at most 591 ps
+after the clock in a cluster, 157 ps in a store, 206 ps in the CTU
 controller and 340 ps in the fetcher. From an input to a register a cluster
 needs at most 1,000 ps, a store 1,053 ps, the CTU controller 1,214 ps and the
 partition comparator 1,011 ps. The longest path across a cluster or store

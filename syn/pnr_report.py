@@ -70,29 +70,39 @@ def read_usage(folder):
     return seconds, memory
 
 
+def attempt(failures, reader, folder):
+    """a reader's result, or None with the fault noted"""
+    try:
+        return reader(folder)
+    except ReportError as error:
+        failures.append(str(error))
+        return None
+
+
 def read_unit(folder):
     failures = []
     failed = folder / "failed.txt"
     if failed.is_file():
         failures += [line for line in failed.read_text().splitlines() if line]
-    check = read_check(folder)
-    drc = read_drc(folder)
+    check = attempt(failures, read_check, folder)
+    drc = attempt(failures, read_drc, folder)
+    usage = attempt(failures, read_usage, folder)
     proved = (folder / "equivalence.txt").is_file() and \
         (folder / "equivalence.txt").read_text().strip() == "equivalence proved"
-    seconds, memory = read_usage(folder)
-    if check["unrouted nets"]:
-        failures.append(f"{check['unrouted nets']:.0f} unrouted nets")
-    if check["wiring faults"]:
-        failures.append(f"{check['wiring faults']:.0f} wiring faults")
+    if check:
+        if check["unrouted nets"]:
+            failures.append(f"{check['unrouted nets']:.0f} unrouted nets")
+        if check["wiring faults"]:
+            failures.append(f"{check['wiring faults']:.0f} wiring faults")
+        for corner in ("WC", "BC"):
+            for kind in ("setup", "hold"):
+                if check[f"{corner} {kind} slack"] < 0:
+                    failures.append(f"negative {corner} {kind} slack")
     if drc:
         failures.append(f"{drc} router DRC violations")
-    for corner in ("WC", "BC"):
-        for kind in ("setup", "hold"):
-            if check[f"{corner} {kind} slack"] < 0:
-                failures.append(f"negative {corner} {kind} slack")
     if not proved:
         failures.append("equivalence not proved")
-    return check, drc, proved, seconds, memory, sorted(set(failures))
+    return check, drc, proved, usage, failures
 
 
 def main():
@@ -108,21 +118,19 @@ def main():
                              "verdict"))
     status = 0
     for folder in arguments.folders:
-        try:
-            check, drc, proved, seconds, memory, failures = read_unit(folder)
-        except ReportError as error:
-            print(f"{folder.name:<12} FAILED: {error}")
-            status = 1
-            continue
+        check, drc, proved, usage, failures = read_unit(folder)
         if failures:
             status = 1
+        figure = (lambda name, form: "-" if check is None else form.format(check[name]))
         print(columns.format(
-            folder.name, f"{check['cells']:,.0f}", f"{check['area']:,.0f}",
-            f"{check['utilization']:.0f}%", f"{check['WC setup slack']:.1f}",
-            f"{check['WC hold slack']:.1f}", f"{check['BC setup slack']:.1f}",
-            f"{check['BC hold slack']:.1f}", drc, f"{check['routed nets']:,.0f}",
-            "proved" if proved else "no", f"{seconds / 60:.1f}", f"{memory / 1048576:.1f}",
-            "FAILED: " + ", ".join(failures) if failures else "ok"))
+            folder.name, figure("cells", "{:,.0f}"), figure("area", "{:,.0f}"),
+            figure("utilization", "{:.0f}%"), figure("WC setup slack", "{:.1f}"),
+            figure("WC hold slack", "{:.1f}"), figure("BC setup slack", "{:.1f}"),
+            figure("BC hold slack", "{:.1f}"), "-" if drc is None else drc,
+            figure("routed nets", "{:,.0f}"), "proved" if proved else "no",
+            "-" if usage is None else f"{usage[0] / 60:.1f}",
+            "-" if usage is None else f"{usage[1] / 1048576:.1f}",
+            "FAILED: " + "; ".join(failures) if failures else "ok"))
     return status
 
 
