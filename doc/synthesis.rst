@@ -190,32 +190,35 @@ unit shows the difference. Its counter path is 105 ps short as written and
 Layout
 ------
 
-``make pnr SYNTH_UNITS=regs`` lays out the register unit from the same config
-and constraints, through the stock flow with both corners. The register unit
-was chosen because it is the smallest unit whose ports carry the block's
-budgets on a real interface (APB), and because its counter path is the one
-that misses the clock when timed as written.
+``make pnr`` takes the units of ``syn/units.txt`` through layout one after
+another, in the table's order, from the same layout config and constraint
+file as synthesis. ``make pnr-UNIT``, or ``make pnr PNR_UNITS="UNIT ..."``,
+re-runs the units named. Each unit is synthesized again, laid out by the
+stock OpenROAD-flow-scripts from the floorplan to the final report with both
+corners, checked on the routed layout, and its routed netlist is proved equal
+to its RTL. ``syn/pnr_report.py`` then prints one line per unit and fails on
+a missing report or line, a failed step, an unrouted net, a router DRC
+violation, negative slack at either corner, or an equivalence check that did
+not end in a proof. The files and tools of each step are described in
+``tools/README.rst``.
 
-===============================  ===========================================
-Result                           alt_me_regs
-===============================  ===========================================
-Standard cells                   10,020, of which 745 repair buffers and
-                                 inverters and 125 clock buffers and
-                                 inverters
-Die and core area                3,399 um2 and 3,160 um2, 43% used
-Routed nets                      9,470, 39,851 um of wire
-Router DRC violations            0
-Wiring faults                    0 (opens and dead ends)
-Slow corner, setup and hold      305.0 ps and 38.4 ps
-Fast corner, setup and hold      583.1 ps and 36.9 ps
-Equivalence with the RTL         Proved, from four clocks of reset, with
-                                 registers not paired one to one
-Run time                         1 minute 52 seconds
-===============================  ===========================================
+The register unit, the CTU controller, the fetcher, the partition
+comparator, the eight stores and the shell are laid out whole. The four
+clusters (0.47 to 1.9 million cells, far past the 40,000 cells that the
+requirements let a layout take whole) are laid out as their parts, the TZ
+engine, the interpolation unit and the refinement cost unit of each size,
+each with the block's port budgets on its own ports. The clock gate of a
+cluster and the OR of its enables lie outside the parts and are not laid out.
 
-The equivalence check does not pair registers one to one, because synthesis
-removes the register bits that the reset leaves constant (the unwritable bits
-of the mode register).
+The equivalence check starts both designs from four clocks of reset. It does
+not pair registers one to one, because synthesis removes registers that the
+reset leaves constant, and it proves that every run of the routed netlist is
+a run of the RTL, whose registers without reset may power up as suits. The
+stricter check, that the two agree for every power-up of those registers,
+fails on the CTU controller, where synthesis has replaced bits 101 and 102 of
+the fetch command register (``row0``), which has no reset, by constants.
+
+@@LAYOUT_RESULTS@@
 
 Area by submodule
 -----------------
@@ -392,15 +395,13 @@ Not run
 Step                                 Reason
 ===================================  ========================================================
 Flat synthesis of ``alt_me_top``     Runs out of the build machine's memory, as above.
-Layout of the other units and of     The clusters have 0.47 to 1.9 million cells and the
-the block                            larger window replicas 90,000 to 136,000, far past the
-                                     40,000 cells that the flow takes whole. The smaller
-                                     units could be laid out, but only the register unit was,
-                                     to show that the flow closes.
-Equivalence of the other netlists    The check runs in ``make pnr``, so only the routed
-                                     register unit was proved.
-Hold timing of the other units       Synthesis times setup only, and hold is signed off in
-                                     layout.
+Layout of the units and parts        Not reached in the time given to the layout runs.
+listed as not run above
+Timing between units                 No timing model of a laid-out unit is read at a higher
+                                     level, so the paths between units are bounded by the
+                                     port budgets alone.
+Hold timing of the units not laid    Synthesis times setup only, and hold is signed off in
+out                                  layout.
 Simulation of the netlist from       Needs a netlist of the whole block, which is not built.
 unknown values
 ===================================  ========================================================
