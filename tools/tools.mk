@@ -166,8 +166,9 @@ pnr-$(1):
 # paired one to one, because synthesis removes those that the reset leaves constant (unwritable
 # mode bits). The check proves that every run of the netlist from reset is a run of the RTL,
 # whose registers without reset may power up as suits, because synthesis replaces such a
-# register by a constant where that constant is all it is ever loaded with. The checker refuses inputs in its working
-# folder, so they are copied one folder below it. Only a proof writes the verdict file.
+# register by a constant where that constant is all it is ever loaded with. The checker refuses
+# inputs in its working folder, so they are copied one folder below it. Only a proof writes the
+# verdict file.
 .PHONY: eq-$(1)
 eq-$(1):
 	@rm -rf $(PNR_DIR)/$(1)/eq && mkdir -p $(PNR_DIR)/$(1)/eq/in
