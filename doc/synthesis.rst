@@ -15,8 +15,8 @@ at 10 GB after six minutes, before it had written a netlist, and scaled by
 cells from the cluster runs it would need about 45 GB. The block is therefore
 synthesized unit by unit, from one file list, one layout config and one
 constraint file. ``syn/units.txt`` lists the units with their top modules and
-parameters. ``make synth`` builds all of them, and ``make synth
-SYNTH_UNITS="regs fetch"`` builds the units named.
+parameters. ``make synth`` builds every unit but the clusters' parts, and
+``make synth SYNTH_UNITS="regs fetch"`` builds the units named.
 
 Constraints
 -----------
@@ -285,13 +285,16 @@ Cost top                             5.6     1.1     3.2     0.6     3.2     0.6
 Total                              264.9    40.6   221.5    37.2   444.0    67.8   860.8   128.9
 ================================  ======  ======  ======  ======  ======  ======  ======  ======
 
-The cluster's clock gate is one library clock-gate cell with the OR of four
+Macros count as cells. From 16x16 on the current rows are regfile macros (4,
+5 and 10 of them), and the 64x64 interpolation buffers include 656. The
+cluster's clock gate is one library clock-gate cell with the OR of four
 enables in front of it, outside every part.
 
 The top level has four 8x8 clusters, two 16x16, one 32x32 and one 64x64.
-Counted that way, the refinement cost units hold 2.81 million cells and
-430,000 registers, the interpolation units 2.66 million and 600,000, and the
-TZ engines 1.06 million and 190,000. Three items make up most of it:
+Counted that way from the part runs, the refinement cost units hold 2.81
+million cells and 434,000 registers, the interpolation units 2.66 million and
+596,000, and the TZ engines 1.06 million and 187,000. Three items make up
+most of it:
 
 * The refinement lanes, with their trees, hold 2.58 million cells (38% of the
   block) and 383,000 registers (30%). Each lane takes a whole PU row a cycle,
