@@ -316,31 +316,27 @@ Sizes are the bits of one part, over all its copies. The RAM wrapper
 (``alt_ram_1r1w``) maps an array of over 4,096 bits to regfile macros where
 their tiling takes less area than flops (0.292 um2 a bit).
 
-=================================  =======  =======  =======  =======  ======================
-Array, in its module               8x8      16x16    32x32    64x64    Held in
-=================================  =======  =======  =======  =======  ======================
-Raw block rows, ``u_raw`` of       2,560    7,680    19,200   57,600   Wrapper, flops
-``alt_me_interp``
-Intermediate rows, ``u_buffer``    8,192    23,424   76,160   270,720  Wrapper, flops; 656
-of ``alt_me_interp``                                                   macros at 64x64
-Tap rows, ``taps_frac_s2`` and     4,096    7,808    15,232   30,080   Flops
-``taps_whole_s2`` of
-``alt_me_interp``
-Column products, ``product_s1``    12,240   11,688   22,824   45,096   Flops
-of ``alt_me_interp_column``
-SATD coefficients,                 15,232   15,232   30,464   60,928   Flops
-``coefficient_q`` of
-``alt_me_fme_lane``
-SATD pairs, ``pair_s4`` of         8,064    8,064    16,128   32,256   Flops
-``alt_me_fme_lane``
-Current rows, ``u_cur`` of         1,280    5,120    20,480   81,920   Wrapper, flops at 8x8;
-``alt_me_fme_cost``                                                    4, 5 and 10 macros
-Current PU lines, ``line_q`` of    2,560    5,120    9,600    9,600    Flops
-``alt_me_tz_sad``
-Current rows at the trees,         1,280    2,560    5,120    10,240   Flops
-``current_row_q`` of
-``alt_me_tz_sad``
-=================================  =======  =======  =======  =======  ======================
+=========================  ====================  =======  =======  =======  =======  ======================
+Array                      Register              8x8      16x16    32x32    64x64    Held in
+=========================  ====================  =======  =======  =======  =======  ======================
+Raw block rows             ``u_raw``             2,560    7,680    19,200   57,600   Wrapper, flops
+Intermediate rows          ``u_buffer``          8,192    23,424   76,160   270,720  Wrapper, flops; 656
+                                                                                     macros at 64x64
+Tap rows                   ``taps_frac_s2``,     4,096    7,808    15,232   30,080   Flops
+                           ``taps_whole_s2``
+Column products            ``product_s1``        12,240   11,688   22,824   45,096   Flops
+SATD coefficients          ``coefficient_q``     15,232   15,232   30,464   60,928   Flops
+SATD pairs                 ``pair_s4``           8,064    8,064    16,128   32,256   Flops
+Refinement current rows    ``u_cur``             1,280    5,120    20,480   81,920   Wrapper, flops at 8x8;
+                                                                                     4, 5 and 10 macros
+Current PU lines           ``line_q``            2,560    5,120    9,600    9,600    Flops
+Current rows at the trees  ``current_row_q``     1,280    2,560    5,120    10,240   Flops
+=========================  ====================  =======  =======  =======  =======  ======================
+
+The first four arrays are in the interpolation unit (the column products in
+each ``alt_me_interp_column``), the SATD arrays in each refinement lane
+(``alt_me_fme_lane``), the refinement current rows in ``alt_me_fme_cost``,
+and the last two in the SAD datapath of the TZ engine (``alt_me_tz_sad``).
 
 The raw block rows are the window block of the PU with its filter margin,
 written 16 rows a beat into 16 banks and read one row a cycle by the
