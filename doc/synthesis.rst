@@ -218,7 +218,73 @@ stricter check, that the two agree for every power-up of those registers,
 fails on the CTU controller, where synthesis has replaced bits 101 and 102 of
 the fetch command register (``row0``), which has no reset, by constants.
 
-@@LAYOUT_RESULTS@@
+Measured by ``make pnr-UNIT`` for each unit named, with four threads. Time is the wall time of synthesis, layout, check
+and equivalence together, and peak is the largest memory of any of those
+steps. Cells and area count standard cells and macros without fill and
+decoupling cells, and utilization is that area over the core.
+
+===========  =======  ======  ====  ========  =======  ========  =======  ====  =======  ===========  =====  =======
+Unit           Cells    Area  Util  WC setup  WC hold  BC setup  BC hold   DRC   Routed  Equivalence   Time     Peak
+                       (um2)   (%)      (ps)     (ps)      (ps)     (ps)           nets               (min)     (GB)
+===========  =======  ======  ====  ========  =======  ========  =======  ====  =======  ===========  =====  =======
+regs          10,020   1,370    43     305.0     38.4     583.1     36.9     0    9,464  Proved         2.7      0.4
+ctu_ctrl      10,691   1,402    46     671.6     32.8     785.0     25.0     0   10,367  Proved         1.6      0.4
+fetch         40,051   5,299    44     184.6     57.9    1166.5     32.2     0   39,079  Not proved    20.3      0.7
+partition          -       -     -         -        -         -        -  1056        -  Proved         4.1      0.8
+cur_store8         -       -     -         -        -         -        -  1132        -  Proved         4.2      0.6
+cur_store16        -       -     -         -        -         -        -     -        -  Not run          -        -
+cur_store32        -       -     -         -        -         -        -     -        -  Not run          -        -
+cur_store64        -       -     -         -        -         -        -     -        -  Not run          -        -
+win_store8         -       -     -         -        -         -        -     -        -  Not run          -        -
+win_store16        -       -     -         -        -         -        -     -        -  Not run          -        -
+win_store32        -       -     -         -        -         -        -     -        -  Not run          -        -
+win_store64        -       -     -         -        -         -        -     -        -  Not run          -        -
+shell              -       -     -         -        -         -        -     -        -  Not run          -        -
+tz8          117,252  14,429    53     293.9     35.7     573.1     17.4     0  120,103  Proved         6.7      2.1
+tz16         193,441  23,730    55     177.7     40.4     592.0     19.5     0  198,352  Proved        16.4      2.9
+interp8      195,543  26,437    46     390.1     64.6     793.5     25.5     0  207,442  Proved        11.7      2.8
+tz32               -       -     -         -        -         -        -     -        -  Not run          -        -
+fme16              -       -     -         -        -         -        -     -        -  Not run          -        -
+fme8               -       -     -         -        -         -        -     -        -  Not run          -        -
+interp16           -       -     -         -        -         -        -     -        -  Not run          -        -
+tz64               -       -     -         -        -         -        -     -        -  Not run          -        -
+fme32              -       -     -         -        -         -        -     -        -  Not run          -        -
+interp32           -       -     -         -        -         -        -     -        -  Not run          -        -
+interp64           -       -     -         -        -         -        -     -        -  Not run          -        -
+fme64              -       -     -         -        -         -        -     -        -  Not run          -        -
+===========  =======  ======  ====  ========  =======  ========  =======  ====  =======  ===========  =====  =======
+
+Every unit that routed has positive setup and hold slack at both corners,
+so no RTL path was changed for timing. Hold repair is a large share of the
+parts' cells. It added 27,912 buffers to the 8x8 TZ engine (75,035 cells
+from synthesis), 49,013 to the 16x16 one (117,365) and 23,189 to the 8x8
+interpolation unit (153,068).
+
+The register unit was proved by the stricter check, for every power-up of
+its registers without reset, before the check was changed. The fetcher's time includes its
+stopped equivalence check, and the times of the two units that did not route
+are those of their second attempts.
+
+The units below did not close, and each was stopped after two attempts:
+
+* partition: the router ended with 915 DRC violations at a macro halo of
+  6 um and 1,056 at 10 um. Every violation lies within 1 um of one of the
+  unit's eight regfile macros, nearly all on metal 4. The router stopped
+  when the count no longer fell at fixed shapes (obstructions, supply
+  straps and pins). The final report keeps no parasitics of a layout with
+  shorts, so the unit has no slack figures. Its routed netlist was proved
+  equal to its RTL both times.
+* cur_store8: 3,108 violations at 6 um and 1,132 at 10 um, nearly all at
+  its 24 regfile macros. The router names as the cause the wires over the
+  macros and the supply straps that cross them.
+* fetch: the layout closed, with no DRC violation and positive slack at both
+  corners, but the equivalence check gave no answer. It was stopped by hand
+  after 12 minutes on one thread and after 18 minutes on four, so the
+  fetcher's routed netlist is not proved.
+
+The other stores, the shell, the refinement cost parts from 16x16 on and the
+64x64 interpolation unit hold the same regfile macros. They, and the larger
+parts without macros, were not run in the time given to the layout runs.
 
 Area by submodule
 -----------------
