@@ -218,14 +218,15 @@ stricter check, that the two agree for every power-up of those registers,
 fails on the CTU controller, where synthesis has replaced bits 101 and 102 of
 the fetch command register (``row0``), which has no reset, by constants.
 
-Measured by ``make pnr-UNIT`` for each unit named, with four threads. Time is the wall time of synthesis, layout, check
-and equivalence together, and peak is the largest memory of any of those
-steps. Cells and area count standard cells and macros without fill and
-decoupling cells, and utilization is that area over the core.
+Measured by ``make pnr-UNIT`` for each unit named, with four threads. Time
+is the wall time of synthesis, layout, check and equivalence together, and
+peak is the largest memory of any of those steps. Cells and area count
+standard cells and macros without fill and decoupling cells, and utilization
+is that area over the core.
 
 ===========  =======  ======  ====  ========  =======  ========  =======  ====  =======  ===========  =====  =======
-Unit           Cells    Area  Util  WC setup  WC hold  BC setup  BC hold   DRC   Routed  Equivalence   Time     Peak
-                       (um2)   (%)      (ps)     (ps)      (ps)     (ps)           nets               (min)     (GB)
+Unit         Cells    Area    Util  WC setup  WC hold  BC setup  BC hold  DRC   Routed   Equivalence  Time   Peak
+                      (um2)   (%)   (ps)      (ps)     (ps)      (ps)           nets                  (min)  (GB)
 ===========  =======  ======  ====  ========  =======  ========  =======  ====  =======  ===========  =====  =======
 regs          10,020   1,370    43     305.0     38.4     583.1     36.9     0    9,464  Proved         2.7      0.4
 ctu_ctrl      10,691   1,402    46     671.6     32.8     785.0     25.0     0   10,367  Proved         1.6      0.4
