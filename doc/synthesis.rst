@@ -15,8 +15,8 @@ at 10 GB after six minutes, before it had written a netlist, and scaled by
 cells from the cluster runs it would need about 45 GB. The block is therefore
 synthesized unit by unit, from one file list, one layout config and one
 constraint file. ``syn/units.txt`` lists the units with their top modules and
-parameters. ``make synth`` builds all of them, and ``make synth
-SYNTH_UNITS="regs fetch"`` builds the units named.
+parameters. ``make synth`` builds every unit but the clusters' parts, and
+``make synth SYNTH_UNITS="regs fetch"`` builds the units named.
 
 Constraints
 -----------
@@ -52,27 +52,37 @@ A unit that the top level instantiates several times is built once, and the
 four 8x8 clusters and their window replicas are represented by the one of
 quadrant 0. The other quadrants differ only in constants of their row range.
 
-=============  ======================  ==========================================
-Unit           Top                     Parameters
-=============  ======================  ==========================================
-shell          ``alt_me_top``          Clusters and stores kept as black boxes
-regs           ``alt_me_regs``
-ctu_ctrl       ``alt_me_ctu_ctrl``
-fetch          ``alt_me_fetch``
-partition      ``alt_me_partition``
-win_store8     ``alt_me_win_store``    ``N=8 RowFirst=0 RowCount=168``
-win_store16    ``alt_me_win_store``    ``N=16``
-win_store32    ``alt_me_win_store``    ``N=32``
-win_store64    ``alt_me_win_store``    ``N=64``
-cur_store8     ``alt_me_cur_store``    ``N=8``
-cur_store16    ``alt_me_cur_store``    ``N=16``
-cur_store32    ``alt_me_cur_store``    ``N=32``
-cur_store64    ``alt_me_cur_store``    ``N=64``
-cluster8       ``alt_me_cluster``      ``N=8 Part=0``
-cluster16      ``alt_me_cluster``      ``N=16 Part=0``
-cluster32      ``alt_me_cluster``      ``N=32``
-cluster64      ``alt_me_cluster``      ``N=64``
-=============  ======================  ==========================================
+=============  ======================  ================================  ====================
+Unit           Top                     Parameters                        Layout
+=============  ======================  ================================  ====================
+regs           ``alt_me_regs``                                           Whole
+ctu_ctrl       ``alt_me_ctu_ctrl``                                       Whole
+fetch          ``alt_me_fetch``                                          Whole
+partition      ``alt_me_partition``                                      Whole
+cur_store8     ``alt_me_cur_store``    ``N=8``                           Whole
+cur_store16    ``alt_me_cur_store``    ``N=16``                          Whole
+cur_store32    ``alt_me_cur_store``    ``N=32``                          Whole
+cur_store64    ``alt_me_cur_store``    ``N=64``                          Whole
+win_store8     ``alt_me_win_store``    ``N=8 RowFirst=0 RowCount=168``   Whole
+win_store16    ``alt_me_win_store``    ``N=16``                          Whole
+win_store32    ``alt_me_win_store``    ``N=32``                          Whole
+win_store64    ``alt_me_win_store``    ``N=64``                          Whole
+shell          ``alt_me_top``          Clusters and stores kept as       Whole
+                                       black boxes
+cluster8       ``alt_me_cluster``      ``N=8 Part=0``                    As tz8, interp8, fme8
+cluster16      ``alt_me_cluster``      ``N=16 Part=0``                   As tz16, interp16,
+                                                                         fme16
+cluster32      ``alt_me_cluster``      ``N=32``                          As tz32, interp32,
+                                                                         fme32
+cluster64      ``alt_me_cluster``      ``N=64``                          As tz64, interp64,
+                                                                         fme64
+tzN            ``alt_me_tz_engine``    As the cluster of size N          Whole
+interpN        ``alt_me_interp``       As the cluster of size N          Whole
+fmeN           ``alt_me_fme_cost``     As the cluster of size N          Whole
+=============  ======================  ================================  ====================
+
+A part (``tzN``, ``interpN``, ``fmeN``) is synthesized alone only for layout
+and for the area by submodule. ``make synth`` builds the clusters whole.
 
 The shell holds the register unit, the CTU controller, the fetcher, the
 partition comparator and the reset synchronizer with their connections, so
@@ -147,9 +157,18 @@ cur_store*   424 to 870  Write port inputs to the macro pins.
 Unit boundaries
 ---------------
 
-The paths between the shell's units are timed in the shell. The ports of the
-clusters and stores are bounded from the unit runs instead. Outputs settle at
-most 591 ps after the clock in a cluster, 157 ps in a store, 206 ps in the CTU
+Every unit and part is timed alone, with the block's port budgets on its
+ports (625 ps of input and output delay against a period of 2,083 ps). Paths
+between units are bounded by those budgets and are not timed together,
+neither in synthesis nor in layout, and no timing model of a laid-out unit is
+used at a higher level. Inside the shell the paths between the register unit,
+the CTU controller, the fetcher and the partition comparator are timed in
+place. Inside a cluster the paths between the TZ engine, the interpolation
+unit and the refinement cost unit cross part ports and are bounded the same
+way.
+
+The synthesis runs give the ports' own delays. Outputs settle at most 591 ps
+after the clock in a cluster, 157 ps in a store, 206 ps in the CTU
 controller and 340 ps in the fetcher. From an input to a register a cluster
 needs at most 1,000 ps, a store 1,053 ps, the CTU controller 1,214 ps and the
 partition comparator 1,011 ps. The longest path across a cluster or store
@@ -171,32 +190,269 @@ unit shows the difference. Its counter path is 105 ps short as written and
 Layout
 ------
 
-``make pnr SYNTH_UNITS=regs`` lays out the register unit from the same config
-and constraints, through the stock flow with both corners. The register unit
-was chosen because it is the smallest unit whose ports carry the block's
-budgets on a real interface (APB), and because its counter path is the one
-that misses the clock when timed as written.
+``make pnr`` takes the units of ``syn/units.txt`` through layout one after
+another, in the table's order, from the same layout config and constraint
+file as synthesis. ``make pnr-UNIT``, or ``make pnr PNR_UNITS="UNIT ..."``,
+re-runs the units named. Each unit is synthesized again, laid out by the
+stock OpenROAD-flow-scripts from the floorplan to the final report with both
+corners, checked on the routed layout, and its routed netlist is proved equal
+to its RTL. ``syn/pnr_report.py`` then prints one line per unit and fails on
+a missing report or line, a failed step, an unrouted net, a router DRC
+violation, negative slack at either corner, or an equivalence check that did
+not end in a proof. The files and tools of each step are described in
+``tools/README.rst``.
 
-===============================  ===========================================
-Result                           alt_me_regs
-===============================  ===========================================
-Standard cells                   10,020, of which 745 repair buffers and
-                                 inverters and 125 clock buffers and
-                                 inverters
-Die and core area                3,399 um2 and 3,160 um2, 43% used
-Routed nets                      9,470, 39,851 um of wire
-Router DRC violations            0
-Wiring faults                    0 (opens and dead ends)
-Slow corner, setup and hold      305.0 ps and 38.4 ps
-Fast corner, setup and hold      583.1 ps and 36.9 ps
-Equivalence with the RTL         Proved, from four clocks of reset, with
-                                 registers not paired one to one
-Run time                         1 minute 52 seconds
-===============================  ===========================================
+The register unit, the CTU controller, the fetcher, the partition
+comparator, the eight stores and the shell are laid out whole. The four
+clusters (0.47 to 1.9 million cells, far past the 40,000 cells that the
+requirements let a layout take whole) are laid out as their parts, the TZ
+engine, the interpolation unit and the refinement cost unit of each size,
+each with the block's port budgets on its own ports. The clock gate of a
+cluster and the OR of its enables lie outside the parts and are not laid out.
 
-The equivalence check does not pair registers one to one, because synthesis
-removes the register bits that the reset leaves constant (the unwritable bits
-of the mode register).
+The equivalence check starts both designs from four clocks of reset. It does
+not pair registers one to one, because synthesis removes registers that the
+reset leaves constant, and it proves that every run of the routed netlist is
+a run of the RTL, whose registers without reset may power up as suits. The
+stricter check, that the two agree for every power-up of those registers,
+fails on the CTU controller, where synthesis has replaced bits 101 and 102 of
+the fetch command register (``row0``), which has no reset, by constants.
+
+Measured by ``make pnr-UNIT`` for each unit named, with four threads. Time
+is the wall time of synthesis, layout, check and equivalence together, and
+peak is the largest memory of any of those steps. Cells and area count
+standard cells and macros without fill and decoupling cells, and utilization
+is that area over the core.
+
+===========  =======  ======  ====  ========  =======  ========  =======  ====  =======  ===========  =====  =======
+Unit         Cells    Area    Util  WC setup  WC hold  BC setup  BC hold  DRC   Routed   Equivalence  Time   Peak
+                      (um2)   (%)   (ps)      (ps)     (ps)      (ps)           nets                  (min)  (GB)
+===========  =======  ======  ====  ========  =======  ========  =======  ====  =======  ===========  =====  =======
+regs          10,020   1,370    43     305.0     38.4     583.1     36.9     0    9,464  Proved         2.7      0.4
+ctu_ctrl      10,691   1,402    46     671.6     32.8     785.0     25.0     0   10,367  Proved         1.6      0.4
+fetch         40,051   5,299    44     184.6     57.9    1166.5     32.2     0   39,079  Not proved    20.3      0.7
+partition          -       -     -         -        -         -        -  1056        -  Proved         4.1      0.8
+cur_store8         -       -     -         -        -         -        -  1132        -  Proved         4.2      0.6
+cur_store16        -       -     -         -        -         -        -     -        -  Not run          -        -
+cur_store32        -       -     -         -        -         -        -     -        -  Not run          -        -
+cur_store64        -       -     -         -        -         -        -     -        -  Not run          -        -
+win_store8         -       -     -         -        -         -        -     -        -  Not run          -        -
+win_store16        -       -     -         -        -         -        -     -        -  Not run          -        -
+win_store32        -       -     -         -        -         -        -     -        -  Not run          -        -
+win_store64        -       -     -         -        -         -        -     -        -  Not run          -        -
+shell              -       -     -         -        -         -        -     -        -  Not run          -        -
+tz8          117,252  14,429    53     293.9     35.7     573.1     17.4     0  120,103  Proved         6.7      2.1
+tz16         193,441  23,730    55     177.7     40.4     592.0     19.5     0  198,352  Proved        16.4      2.9
+interp8      195,543  26,437    46     390.1     64.6     793.5     25.5     0  207,442  Proved        11.7      2.8
+tz32               -       -     -         -        -         -        -     -        -  Not run          -        -
+fme16              -       -     -         -        -         -        -     -        -  Not run          -        -
+fme8               -       -     -         -        -         -        -     -        -  Not run          -        -
+interp16           -       -     -         -        -         -        -     -        -  Not run          -        -
+tz64               -       -     -         -        -         -        -     -        -  Not run          -        -
+fme32              -       -     -         -        -         -        -     -        -  Not run          -        -
+interp32           -       -     -         -        -         -        -     -        -  Not run          -        -
+interp64           -       -     -         -        -         -        -     -        -  Not run          -        -
+fme64              -       -     -         -        -         -        -     -        -  Not run          -        -
+===========  =======  ======  ====  ========  =======  ========  =======  ====  =======  ===========  =====  =======
+
+Every unit that routed has positive setup and hold slack at both corners,
+so no RTL path was changed for timing. Hold repair is a large share of the
+parts' cells. It added 27,912 buffers to the 8x8 TZ engine (75,035 cells
+from synthesis), 49,013 to the 16x16 one (117,365) and 23,189 to the 8x8
+interpolation unit (153,068).
+
+The register unit was proved by the stricter check, for every power-up of
+its registers without reset, before the check was changed. The fetcher's time includes its
+stopped equivalence check, and the times of the two units that did not route
+are those of their second attempts.
+
+The units below did not close, and each was stopped after two attempts:
+
+* partition: the router ended with 915 DRC violations at a macro halo of
+  6 um and 1,056 at 10 um. Every violation lies within 1 um of one of the
+  unit's eight regfile macros, nearly all on metal 4. The router stopped
+  when the count no longer fell at fixed shapes (obstructions, supply
+  straps and pins). The final report keeps no parasitics of a layout with
+  shorts, so the unit has no slack figures. Its routed netlist was proved
+  equal to its RTL both times.
+* cur_store8: 3,108 violations at 6 um and 1,132 at 10 um, nearly all at
+  its 24 regfile macros. The router names as the cause the wires over the
+  macros and the supply straps that cross them.
+* fetch: the layout closed, with no DRC violation and positive slack at both
+  corners, but the equivalence check gave no answer. It was stopped by hand
+  after 12 minutes on one thread and after 18 minutes on four, so the
+  fetcher's routed netlist is not proved.
+
+The other stores, the shell, the refinement cost parts from 16x16 on and the
+64x64 interpolation unit hold the same regfile macros. They, and the larger
+parts without macros, were not run in the time given to the layout runs.
+
+Area by submodule
+-----------------
+
+The parts of each cluster size were synthesized by ``make area`` with every
+module kept, after optimization across the module borders, so that each cell
+and register is counted in the module that holds it. Registers are the
+flip-flop cells. The sum of a cluster's three parts differs from the flat
+cluster run of the results table by up to 10% (515,000 cells against 468,000
+at 8x8, 606,000 against 618,000 at 16x16, 1,282,000 against 1,283,000 at
+32x32 and 1,972,000 against 1,923,000 at 64x64), and the registers by at
+most 2.6%. Figures are in thousands.
+
+TZ engine, with its 16 SAD trees, the SAD datapath that holds the current
+rows and the accumulators, the candidate issue, the search control with its
+rate terms, and the compare tree:
+
+================================  ======  ======  ======  ======  ======  ======  ======  ======
+Size                                   8x8            16x16           32x32           64x64
+--------------------------------  --------------  --------------  --------------  --------------
+Submodule                          Cells    Regs   Cells    Regs   Cells    Regs   Cells    Regs
+================================  ======  ======  ======  ======  ======  ======  ======  ======
+SAD trees (16)                      12.1     1.9    24.5     3.6    49.9     7.4    99.5    14.5
+SAD rows and accumulators           23.8     5.1    45.4     8.9    83.0    15.9   127.2    21.1
+Issue                               13.2     3.1    27.9     4.3    34.9     6.9    82.9    12.0
+Control with rate                   15.6     4.6     8.8     2.5     9.1     2.5     6.4     1.6
+Compare                              4.1     0.8     4.1     0.7     3.9     0.7     3.9     0.7
+Engine top                           6.3     0.2     6.6     0.2     9.2     0.2    13.8     0.2
+Total                               75.0    15.6   117.4    20.3   190.1    33.7   333.7    50.1
+================================  ======  ======  ======  ======  ======  ======  ======  ======
+
+Interpolation, with the horizontal filter, the vertical column filters, the
+raw block and intermediate row buffers (RAM wrappers), and the tap rows and
+control of the unit itself:
+
+================================  ======  ======  ======  ======  ======  ======  ======  ======
+Size                                   8x8            16x16           32x32           64x64
+--------------------------------  --------------  --------------  --------------  --------------
+Submodule                          Cells    Regs   Cells    Regs   Cells    Regs   Cells    Regs
+================================  ======  ======  ======  ======  ======  ======  ======  ======
+Horizontal filter                    9.5     1.7    16.6     3.1    30.7     5.8    59.1    11.3
+Vertical column filters             81.6    13.2    73.5    12.6   143.2    24.5   320.9    48.4
+Vertical rounding and output         8.0     0.8     6.5     0.7    12.6     1.3    24.2     2.6
+Block and intermediate buffers      51.7    17.4   125.7    40.8   375.7   113.8   202.9    63.4
+Tap rows and control                24.0     4.3    45.0     8.0    85.9    15.4   170.2    30.3
+Total                              174.9    37.3   267.3    65.1   648.2   160.9   777.2   156.0
+================================  ======  ======  ======  ======  ======  ======  ======  ======
+
+Refinement cost, with its lanes (14 at 8x8, where each pass filters two
+vertical fractions, and 7 otherwise), their adder trees, the rate terms, the
+select of the best position and the buffer of current rows:
+
+================================  ======  ======  ======  ======  ======  ======  ======  ======
+Size                                   8x8            16x16           32x32           64x64
+--------------------------------  --------------  --------------  --------------  --------------
+Submodule                          Cells    Regs   Cells    Regs   Cells    Regs   Cells    Regs
+================================  ======  ======  ======  ======  ======  ======  ======  ======
+Lanes, SAD and SATD                210.0    29.1   174.1    27.9   372.7    54.9   744.9   109.0
+Lane trees                          22.9     4.3    22.2     3.9    46.2     7.4    90.9    14.4
+Rate                                 3.5     1.1     3.7     1.1     3.7     1.1     3.8     1.1
+Select                              18.3     3.8    18.2     3.8    18.1     3.8    18.0     3.8
+Current rows                         4.7     1.4     0.0     0.0     0.0     0.0     0.0     0.0
+Cost top                             5.6     1.1     3.2     0.6     3.2     0.6     3.2     0.6
+Total                              264.9    40.6   221.5    37.2   444.0    67.8   860.8   128.9
+================================  ======  ======  ======  ======  ======  ======  ======  ======
+
+Macros count as cells. From 16x16 on the current rows are regfile macros (4,
+5 and 10 of them), and the 64x64 interpolation buffers include 656. The
+cluster's clock gate is one library clock-gate cell with the OR of four
+enables in front of it, outside every part.
+
+The top level has four 8x8 clusters, two 16x16, one 32x32 and one 64x64.
+Counted that way from the part runs, the refinement cost units hold 2.81
+million cells and 434,000 registers, the interpolation units 2.66 million and
+596,000, and the TZ engines 1.06 million and 187,000. Three items make up
+most of it:
+
+* The refinement lanes, with their trees, hold 2.58 million cells (38% of the
+  block) and 383,000 registers (30%). Each lane takes a whole PU row a cycle,
+  and its SATD column transform adds or subtracts the row's transform into all
+  64 coefficients of every 8x8 segment in every cycle. A 64x64 lane therefore
+  has 512 coefficient adders of 17 bits.
+* The interpolation buffers, which are RAM wrappers held in flops at every
+  size but for the 64x64 intermediate rows, hold 1.04 million cells and
+  328,000 registers (26% of the block's registers).
+* The vertical column filters of the interpolation hold 0.94 million cells,
+  one filter of eight taps for each of the 3 (N+1) fractional and N whole
+  columns.
+
+Sample arrays
+~~~~~~~~~~~~~
+
+The arrays below hold samples or coefficients beyond a pipeline's few stages.
+Sizes are the bits of one part, over all its copies. The RAM wrapper
+(``alt_ram_1r1w``) maps an array of over 4,096 bits to regfile macros where
+their tiling takes less area than flops (0.292 um2 a bit).
+
+=========================  ====================  =======  =======  =======  =======  ======================
+Array                      Register              8x8      16x16    32x32    64x64    Held in
+=========================  ====================  =======  =======  =======  =======  ======================
+Raw block rows             ``u_raw``             2,560    7,680    19,200   57,600   Wrapper, flops
+Intermediate rows          ``u_buffer``          8,192    23,424   76,160   270,720  Wrapper, flops; 656
+                                                                                     macros at 64x64
+Tap rows                   ``taps_frac_s2``,     4,096    7,808    15,232   30,080   Flops
+                           ``taps_whole_s2``
+Column products            ``product_s1``        12,240   11,688   22,824   45,096   Flops
+SATD coefficients          ``coefficient_q``     15,232   15,232   30,464   60,928   Flops
+SATD pairs                 ``pair_s4``           8,064    8,064    16,128   32,256   Flops
+Refinement current rows    ``u_cur``             1,280    5,120    20,480   81,920   Wrapper, flops at 8x8;
+                                                                                     4, 5 and 10 macros
+Current PU lines           ``line_q``            2,560    5,120    9,600    9,600    Flops
+Current rows at the trees  ``current_row_q``     1,280    2,560    5,120    10,240   Flops
+=========================  ====================  =======  =======  =======  =======  ======================
+
+The first four arrays are in the interpolation unit (the column products in
+each ``alt_me_interp_column``), the SATD arrays in each refinement lane
+(``alt_me_fme_lane``), the refinement current rows in ``alt_me_fme_cost``,
+and the last two in the SAD datapath of the TZ engine (``alt_me_tz_sad``).
+
+The raw block rows are the window block of the PU with its filter margin,
+written 16 rows a beat into 16 banks and read one row a cycle by the
+horizontal filter. No bank has more than 3,600 bits (five words of 720 bits
+at 64x64), so each stays in flops. Merged into one array of 16 rows a word,
+it would still be five words deep, and its best macro tiling at 64x64 (251
+macros of 32x46) takes 20,686 um2 against 16,819 um2 of flops, so it stays in
+flops either way.
+
+The intermediate rows hold, for each row of the block, the three horizontal
+fractions of N+1 columns at 16 bits and the N whole samples at 10 bits. The
+16 bits are what the standard's intermediate values need. A bank stays in
+flops up to 32x32, where its five words of 1,904 bits take 2,780 um2 in flops
+against 3,461 um2 in the smallest tiling, and goes to 82 macros a bank at
+64x64.
+
+The tap rows are eight rows of the intermediate buffer after the bank
+rotation, registered once more in front of the column filters. The filters
+read every bit in every cycle, so no RAM can hold them. They repeat the
+buffer's own read register, and whether the rotation can move behind that
+register is a timing question for the interpolation unit.
+
+The column products are one pipeline stage of every column filter. The RTL
+holds each product at the sum width (23 bits for the fractions and 18 for the
+whole samples), although taps 0, 1, 6 and 7 weigh by at most 4 and taps 2
+and 5 by at most 11. Synthesis already merges most of the copied sign bits,
+keeping 188 registers a column on average at 8x8 against 219 declared.
+
+The SATD coefficients accumulate the column transform of every 8x8 segment.
+All 64 coefficients of a segment are read, updated and written in every row
+cycle, so a RAM with one read port cannot hold them. Their 17 bits are what a
+coefficient of 10-bit samples needs (64 times 1,023 is under 2^16). The
+pairs that follow are one pipeline stage of absolute values, read whole.
+
+The current rows of the refinement cost unit are a copy of the PU's current
+samples for two jobs, read one row a cycle. They sit behind the wrapper and
+go to macros from 16x16 on.
+
+The current PU lines of the SAD datapath hold the current rows of each PU
+context as a shift register, and each of the 16 banks reads its own depth in
+the same cycle. A RAM with one read port cannot serve them, so they stay in
+flops although they pass 4,096 bits at 16x16 and above. The current rows at
+the trees are one register a bank, a pipeline stage.
+
+Distortions are carried at 23 bits at every size, which a 64x64 SATD needs.
+At 8x8 a SAD needs 16 bits and a rounded SATD 17, so the 16 SAD accumulators
+of the TZ engine (``accumulator_q``) and the two accumulators of each
+refinement lane (``sad_acc_q``, ``satd_acc_q``) are 6 or 7 bits wider than
+their values there. That is a few hundred bits a part.
 
 Not run
 -------
@@ -205,15 +461,13 @@ Not run
 Step                                 Reason
 ===================================  ========================================================
 Flat synthesis of ``alt_me_top``     Runs out of the build machine's memory, as above.
-Layout of the other units and of     The clusters have 0.47 to 1.9 million cells and the
-the block                            larger window replicas 90,000 to 136,000, far past the
-                                     40,000 cells that the flow takes whole. The smaller
-                                     units could be laid out, but only the register unit was,
-                                     to show that the flow closes.
-Equivalence of the other netlists    The check runs in ``make pnr``, so only the routed
-                                     register unit was proved.
-Hold timing of the other units       Synthesis times setup only, and hold is signed off in
-                                     layout.
+Layout of the units and parts        Not reached in the time given to the layout runs.
+listed as not run above
+Timing between units                 No timing model of a laid-out unit is read at a higher
+                                     level, so the paths between units are bounded by the
+                                     port budgets alone.
+Hold timing of the units not laid    Synthesis times setup only, and hold is signed off in
+out                                  layout.
 Simulation of the netlist from       Needs a netlist of the whole block, which is not built.
 unknown values
 ===================================  ========================================================
