@@ -189,3 +189,25 @@ define EQ_RECIPE
 	echo "budget_wall_s: 3600"; } > $(EQ_DIR)/job.yaml
 	cd $$(realpath $(EQ_DIR)) && eqcheck --config job.yaml
 endef
+
+# Netlist simulation. The top level is built from DIR/sources.f (the RTL with one unit's
+# netlist in place, written by dv/netlist) and the PDK's cell models in NETLIST_CELL_MODELS.
+# The C++ model starts from random register values like every other model, and the reset
+# testbench runs in four states from unknown values, with the cells' timing paths and checks
+# off. NETLIST_RUN prefixes every build and run (a lock or a memory limit), and each leaves its
+# wall time in seconds and its peak memory in kB in a .time file.
+NETLIST_MODEL_FLAGS = $(SIM_MODEL_FLAGS) --timescale 1ns/1ps
+NETLIST_SIM_FLAGS = $(SIM_SV_FLAGS) -nospecify --timescale 1ns/1ps
+
+# $(call netlist_model,DIR) builds DIR/model/top with the top-level harness
+define netlist_model
+$(NETLIST_RUN) env time -o $(1)/model.time -f '%e %M' $(SIM_VERILATE) $(NETLIST_MODEL_FLAGS) \
+	--top-module alt_me_top --Mdir $(1)/model -o top $(addprefix -CFLAGS ,$(top_CFLAGS)) \
+	-f $(1)/sources.f $(NETLIST_CELL_MODELS) $(top_HARNESS) > $(1)/model.log 2>&1
+endef
+
+# $(call netlist_reset,DIR,TOP,TESTBENCH) compiles and runs the reset testbench
+define netlist_reset
+$(NETLIST_RUN) env time -o $(1)/reset.time -f '%e %M' $(SIM_SV) $(NETLIST_SIM_FLAGS) \
+	--top $(2) -f $(1)/sources.f $(NETLIST_CELL_MODELS) $(3)
+endef
