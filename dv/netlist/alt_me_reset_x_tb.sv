@@ -92,15 +92,17 @@ module alt_me_reset_x_tb;
   always #1.0415 clk = !clk;
 
   // an unknown signal is reported at its first cycle, counted from the rise of rst_n
-  `define ALT_KNOWN(signal) \
+  `define ALT_KNOWN_AS(signal, name) \
   if ($isunknown(signal)) begin \
-    if (!unknown_cycles.exists(`"signal`")) begin \
-      $error("%s is %b, %0d cycles after rst_n rose", `"signal`", signal, cycle); \
-      unknown_cycles[`"signal`"] = 0; \
+    if (!unknown_cycles.exists(name)) begin \
+      $error("%s is %b, %0d cycles after rst_n rose", name, signal, cycle); \
+      unknown_cycles[name] = 0; \
     end \
-    unknown_cycles[`"signal`"]++; \
+    unknown_cycles[name]++; \
     failures++; \
   end
+
+  `define ALT_KNOWN(signal) `ALT_KNOWN_AS(signal, `"signal`")
 
   `define ALT_EQUAL(signal, value) \
   if (signal !== value) begin \
@@ -155,16 +157,43 @@ module alt_me_reset_x_tb;
 `endif
   endtask
 
-  // store reads of every engine
+  // store reads and cluster handshakes of every engine
   for (genvar engine = 0; engine < Engines; engine++) begin : g_engine
     always @(negedge clk) begin
       if (rst_n === 1'b1) begin
 `ifndef ALT_NETLIST_SHELL
         for (int bank = 0; bank < WinBanks; bank++) begin
-          `ALT_KNOWN(dut.g_engine[engine].eng_win_rd[bank].valid)
+          `ALT_KNOWN_AS(dut.g_engine[engine].eng_win_rd[bank].valid, $sformatf(
+                        "eng_win_rd[%0d].valid of engine %0d", bank, engine))
         end
-        `ALT_KNOWN(dut.g_engine[engine].eng_cur_rd.valid)
-        `ALT_KNOWN(dut.g_engine[engine].fme_cur_rd.valid)
+        `ALT_KNOWN_AS(dut.g_engine[engine].eng_cur_rd.valid, $sformatf(
+                      "eng_cur_rd.valid of engine %0d", engine))
+        `ALT_KNOWN_AS(dut.g_engine[engine].fme_cur_rd.valid, $sformatf(
+                      "fme_cur_rd.valid of engine %0d", engine))
+`ifndef ALT_NETLIST_CLUSTER
+        `ALT_KNOWN_AS(dut.g_engine[engine].u_cluster.cluster_clock_enable, $sformatf(
+                      "cluster_clock_enable of engine %0d", engine))
+        `ALT_KNOWN_AS(dut.g_engine[engine].u_cluster.eng_clock_request, $sformatf(
+                      "eng_clock_request of engine %0d", engine))
+        `ALT_KNOWN_AS(dut.g_engine[engine].u_cluster.interp_busy, $sformatf(
+                      "interp_busy of engine %0d", engine))
+        `ALT_KNOWN_AS(dut.g_engine[engine].u_cluster.fme_busy, $sformatf(
+                      "fme_busy of engine %0d", engine))
+        `ALT_KNOWN_AS(dut.g_engine[engine].u_cluster.eng_fme_job_valid, $sformatf(
+                      "eng_fme_job_valid of engine %0d", engine))
+        `ALT_KNOWN_AS(dut.g_engine[engine].u_cluster.fme_eng_job_ready, $sformatf(
+                      "fme_eng_job_ready of engine %0d", engine))
+        `ALT_KNOWN_AS(dut.g_engine[engine].u_cluster.eng_fme_block_valid, $sformatf(
+                      "eng_fme_block_valid of engine %0d", engine))
+        `ALT_KNOWN_AS(dut.g_engine[engine].u_cluster.fme_eng_done_valid, $sformatf(
+                      "fme_eng_done_valid of engine %0d", engine))
+        `ALT_KNOWN_AS(dut.g_engine[engine].u_cluster.interp_cost_job_valid, $sformatf(
+                      "interp_cost_job_valid of engine %0d", engine))
+        `ALT_KNOWN_AS(dut.g_engine[engine].u_cluster.cost_interp_job_ready, $sformatf(
+                      "cost_interp_job_ready of engine %0d", engine))
+        `ALT_KNOWN_AS(dut.g_engine[engine].u_cluster.interp_cost_row_valid, $sformatf(
+                      "interp_cost_row_valid of engine %0d", engine))
+`endif
 `endif
       end
     end

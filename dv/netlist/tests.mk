@@ -46,6 +46,9 @@ netlist-check: | clips
 # one unit, its top-level test and its reset check
 netlist-%: RESULTS := $(NETLIST_RESULTS)
 netlist-%: TEST_TIMEOUT := $(NETLIST_TIMEOUT)
+# nets that a netlist renames are checked at other points
+netlist_reset_defines = $(if $(filter alt_me_top,$(1)),+define+ALT_NETLIST_SHELL) \
+	$(if $(filter alt_me_cluster,$(1)),+define+ALT_NETLIST_CLUSTER)
 netlist_module = $(if $(filter rtl,$(1)),none,$(word 2,$(call synth_unit_row,$(1))))
 netlist-%: | clips
 	@test -n "$(call netlist_module,$*)" || \
@@ -63,4 +66,4 @@ netlist-%: | clips
 	@$(call run_test,netlist_top_$*,$(NETLIST_RUN) env time -o $(NETLIST_DIR)/$*/top.time \
 		-f '%e %M' $(NETLIST_DIR)/$*/model/top $($(NETLIST_TEST)_ARGS) $(call SIM_RANDOM_START,1))
 	@$(call run_test,netlist_reset_$*,$(call netlist_reset,$(NETLIST_DIR)/$*,alt_me_reset_x_tb,\
-		dv/netlist/alt_me_reset_x_tb.sv $(if $(filter shell,$*),+define+ALT_NETLIST_SHELL)))
+		dv/netlist/alt_me_reset_x_tb.sv $(call netlist_reset_defines,$(call netlist_module,$*))))
