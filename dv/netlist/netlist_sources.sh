@@ -38,7 +38,8 @@ if [ ${#parameters[@]} -gt 0 ] && [ ! -f "$swap" ]; then
   exit 1
 fi
 
-rtl_file=$(grep -l "^module $module\b" $(expand rtl/alt_me.f))
+rtl_file=$(grep -l "^module $module\b" $(expand rtl/alt_me.f) || true)
+[ "$module" = none ] || [ -n "$rtl_file" ] || { echo "netlist: no RTL file declares $module" >&2; exit 1; }
 {
   for parameter in "${parameters[@]}"; do
     echo "+define+ALT_NETLIST_$parameter"
