@@ -198,6 +198,127 @@ The equivalence check does not pair registers one to one, because synthesis
 removes the register bits that the reset leaves constant (the unwritable bits
 of the mode register).
 
+Netlist simulation
+------------------
+
+``make netlist-check`` puts the synthesized netlist of one unit at a time into
+the RTL of the top level and runs two checks on it. The netlist is simulated
+with the PDK's standard cell models and with behavioural models of the memory
+macros (``dv/netlist``), which behave as the RAM wrappers' own models do. A
+unit built with parameters stands in for every instance with the same
+parameters, and the others keep their RTL. The 8x8 window replica therefore
+replaces the replicas of quadrants 0 and 1, whose parameters are equal, and the
+8x8 cluster replaces the cluster of quadrant 0 alone. The checkers bound to a
+replaced unit watch its internal signals, so they are left out of its run, but
+they stay on the RTL instances of a unit built with parameters.
+``NETLIST_UNITS`` picks the units, ``NETLIST_TEST`` the top-level test and
+``NETLIST_SYNTH_DIR`` the synthesis folder. The unit ``rtl`` runs both checks
+on the RTL alone.
+
+The top-level test is ``top_exact_pan10_sad``, four CTUs of a 10-bit pan with
+every PU size, whose vectors, costs and counts are compared with the model. As
+in ``make test``, the C++ model starts every register and macro word from
+random values.
+
+The reset check (``alt_me_reset_x_tb``) runs in four states. Every register,
+memory and macro word starts unknown, ``rst_n`` is asserted for four clocks and
+released between two edges, and the inputs are held idle. It requires the
+following.
+
+=======================  ===========================================  =================
+When                     Signals                                      Value
+=======================  ===========================================  =================
+Last cycle of reset      ``apb_pready``, ``axi_arvalid``,             0
+                         ``axi_rready``, ``res_valid``, ``irq``
+Each of the 40 cycles    ``irq``, ``apb_pready``, ``apb_pslverr``,    known
+after ``rst_n`` rises    ``axi_arvalid``, ``axi_rready``,
+                         ``res_valid``, ``res_last``
+Each of the 40 cycles    ``axi_arid``, ``axi_arsize``,                as the interface
+                         ``axi_arburst``, ``axi_arlock``,             specifies
+                         ``axi_arcache``, ``axi_arprot``,
+                         ``axi_arqos``
+Each of the 40 cycles    The valid, ready, stop and idle signals      known
+                         between the units, the internal reset and
+                         the store read valids of every engine
+Each of the 40 cycles    In every cluster, the clock enable, the      known
+                         busy signals and the valid and ready
+                         signals between the TZ engine, the
+                         interpolation unit and the cost unit
+First three cycles       ``apb_pready``                               0
+After the 40 cycles      ``apb_pready``                               1
+After the 40 cycles      ``axi_arvalid``, ``res_valid``, ``irq``      0
+=======================  ===========================================  =================
+
+The shell netlist has no nets between its units by their RTL names, so its
+run checks the shell's outputs at the ports of the cluster and store instances
+of engine 0 (``ctrl_eng_start_valid``, ``fetch_win_wr_valid`` and
+``fetch_cur_wr_valid``) in their place, and leaves out the signals inside the
+clusters and between the stores and the clusters. A cluster's run leaves out
+the signals inside the clusters, which its netlist renames, and checks its
+outputs at the top level.
+
+Results
+~~~~~~~
+
+Measured by ``make netlist-check``, with the model built by two jobs. Times
+are wall-clock seconds and memory is the peak resident size, both from
+``time``. The first build is each unit's first model build, and the rebuild is
+that of the final run over every unit, which came after the first builds and
+took less time. The test and reset columns of a unit come from its last run.
+The netlists were synthesized by ``make synth`` with two threads for this
+check: the register unit and the CTU controller in 11 s, the fetcher, the
+partition comparator, the stores and the shell in 185 s at a peak of 0.9 GB,
+and the 8x8, 16x16 and 32x32 clusters in 219 s, 245 s and
+400 s at peaks of 2.8 GB, 3.6 GB and 6.9 GB.
+
+============  ======  ===========  ================  ================  ================  ================
+Unit          Test    Reset        First build       Rebuild           Test run          Reset check
+============  ======  ===========  ================  ================  ================  ================
+rtl           pass    fail         -                 10 s, 452 MB      4 s, 80 MB        1 s, 331 MB
+regs          pass    fail         42 s, 539 MB      10 s, 529 MB      4 s, 103 MB       1 s, 393 MB
+ctu_ctrl      pass    fail         43 s, 522 MB      10 s, 504 MB      4 s, 99 MB        2 s, 451 MB
+fetch         pass    fail         39 s, 687 MB      12 s, 671 MB      5 s, 140 MB       2 s, 449 MB
+partition     pass    fail         39 s, 654 MB      18 s, 641 MB      5 s, 133 MB       2 s, 456 MB
+shell         pass    fail         49 s, 1,051 MB    26 s, 1,042 MB    4 s, 209 MB       5 s, 709 MB
+cur_store8    pass    fail         39 s, 505 MB      22 s, 500 MB      5 s, 89 MB        3 s, 410 MB
+cur_store16   pass    fail         42 s, 491 MB      27 s, 479 MB      6 s, 85 MB        4 s, 451 MB
+cur_store32   pass    fail         53 s, 481 MB      26 s, 475 MB      7 s, 80 MB        4 s, 441 MB
+cur_store64   pass    fail         43 s, 524 MB      22 s, 528 MB      6 s, 92 MB        4 s, 438 MB
+win_store8    pass    fail         48 s, 821 MB      25 s, 816 MB      4 s, 185 MB       3 s, 508 MB
+win_store16   pass    fail         57 s, 945 MB      22 s, 953 MB      5 s, 203 MB       3 s, 533 MB
+win_store32   pass    fail         54 s, 1,089 MB    27 s, 1,083 MB    6 s, 220 MB       4 s, 657 MB
+win_store64   pass    fail         64 s, 1,406 MB    33 s, 1,380 MB    8 s, 281 MB       4 s, 689 MB
+cluster8      pass    fail         118 s, 3,614 MB   91 s, 3,523 MB    11 s, 1,422 MB    7 s, 993 MB
+cluster16     pass    fail         118 s, 4,423 MB   -                 20 s, 2,064 MB    8 s, 1,162 MB
+cluster32     pass    fail         168 s, 8,570 MB   -                 34 s, 5,809 MB    7 s, 2,043 MB
+cluster64     -       -            not run
+============  ======  ===========  ================  ================  ================  ================
+
+Every netlist that was run passes the top-level test bit-exactly. No reset
+check passes, because ``res_last`` stays unknown for all 40 cycles after reset
+in every run, the RTL alone included. It is the only unknown signal in every
+run, and the partition comparator drives it. The other requirements of the
+reset check hold in every run.
+
+A copy of the register unit's netlist with two faults put in by hand (bit 0
+of ``ctu_x`` inverted at the unit's descriptor output, and the reset pin of the
+``apb_pready`` register tied off) was run as the unit ``regs_mutant`` to show
+that both checks fail on a faulty netlist. Its test failed on the ``ctu_x``
+of the CTU headers and on PU costs against the model, and its reset check failed on ``apb_pready`` high in reset
+and in the first three cycles after it.
+
+Findings
+~~~~~~~~
+
+==============  ==============================================================
+Unit            ``alt_me_partition``
+Stimulus        Reset from unknown values, ``rst_n`` low for four clocks, idle
+                inputs, in the RTL and with the unit's netlist
+Expected        ``res_last`` known (0 or 1) from the release of reset on
+Seen            ``res_last`` unknown in each of the 40 cycles after
+                ``rst_n`` rises, with ``res_valid`` low
+==============  ==============================================================
+
 Not run
 -------
 
@@ -214,6 +335,11 @@ Equivalence of the other netlists    The check runs in ``make pnr``, so only the
                                      register unit was proved.
 Hold timing of the other units       Synthesis times setup only, and hold is signed off in
                                      layout.
-Simulation of the netlist from       Needs a netlist of the whole block, which is not built.
-unknown values
+Other top-level tests on the         Each netlist runs one test, ``top_exact_pan10_sad``.
+netlists
+Netlist simulation with delays       The synthesized netlists run without delays, and no
+                                     routed netlist was simulated.
+Netlist simulation of the 64x64       Its synthesis takes 12.6 GB and waited for other heavy
+cluster                              jobs on the shared build machine, so it did not run in
+                                     the time of this check.
 ===================================  ========================================================
