@@ -6,12 +6,17 @@
 NETLIST_DIR := $(BUILD)/netlist
 NETLIST_SYNTH_DIR ?= $(SYNTH_DIR)
 NETLIST_UNITS ?= rtl regs ctu_ctrl fetch partition cur_store8 cur_store16 cur_store32 cur_store64 \
-	win_store8 win_store16 win_store32 win_store64 shell cluster8
-NETLIST_TEST ?= top_exact_pan10_sad
+	win_store8 win_store16 win_store32 win_store64 shell cluster8 cluster16 cluster32
+NETLIST_TEST ?= netlist_exact_pan10_all
 NETLIST_TIMEOUT ?= 14400
 NETLIST_RUN ?=
 NETLIST_CELL_MODELS = $(sort $(wildcard \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v))
+
+# top_exact_pan10_sad with all four PU sizes, so that every engine and store size is used
+netlist_exact_pan10_all_ARGS = --test run --clip pan10 --ctus 0-3:1 --cap 48 --mvp 8,-4 \
+	--sizes 0xF --name netlist_exact_pan10_all --seed 1 --clip-dir $(BUILD)/clips
+
 NETLIST_RESULTS ?= $(NETLIST_DIR)/results.txt
 NETLIST_SUMMARY = $(basename $(NETLIST_RESULTS))-summary.txt
 
