@@ -213,12 +213,18 @@ replaced unit watch its internal signals, so they are left out of its run, but
 they stay on the RTL instances of a unit built with parameters.
 ``NETLIST_UNITS`` picks the units, ``NETLIST_TEST`` the top-level test and
 ``NETLIST_SYNTH_DIR`` the synthesis folder. The unit ``rtl`` runs both checks
-on the RTL alone.
+on the RTL alone. For a cluster too large to build whole, ``dv/netlist/parts.txt``
+lists its TZ engine, interpolation unit and cost unit in the format of the unit
+table, for ``make synth`` and ``make netlist-check`` with
+``SYNTH_UNIT_TABLE="syn/units.txt dv/netlist/parts.txt"``. No part has been run
+so far.
 
-The top-level test is ``top_exact_pan10_sad``, four CTUs of a 10-bit pan with
-every PU size, whose vectors, costs and counts are compared with the model. As
-in ``make test``, the C++ model starts every register and macro word from
-random values.
+The top-level test is ``netlist_exact_pan10_all``, which is
+``top_exact_pan10_sad`` (four CTUs of a 10-bit pan) with all four PU sizes
+enabled, so that every engine and store size is used. Its vectors, costs and
+counts are compared with the model, and the candidate count of each header sums
+every searched PU of every size. As in ``make test``, the C++ model starts
+every register and macro word from random values.
 
 The reset check (``alt_me_reset_x_tb``) runs in four states. Every register,
 memory and macro word starts unknown, ``rst_n`` is asserted for four clocks and
@@ -262,9 +268,8 @@ Results
 
 Measured by ``make netlist-check``, with the model built by two jobs. Times
 are wall-clock seconds and memory is the peak resident size, both from
-``time``. The first build is each unit's first model build, and the rebuild is
-that of the final run over every unit, which came after the first builds and
-took less time. The test and reset columns of a unit come from its last run.
+``time``. The first build is each unit's first model build, and the final run
+built every model again and gave the other columns.
 The netlists were synthesized by ``make synth`` with two threads for this
 check: the register unit and the CTU controller in 11 s, the fetcher, the
 partition comparator, the stores and the shell in 185 s at a peak of 0.9 GB,
@@ -272,40 +277,41 @@ and the 8x8, 16x16 and 32x32 clusters in 219 s, 245 s and
 400 s at peaks of 2.8 GB, 3.6 GB and 6.9 GB.
 
 ============  ======  ===========  ================  ================  ================  ================
-Unit          Test    Reset        First build       Rebuild           Test run          Reset check
+Unit          Test    Reset        First build       Final build       Test run          Reset check
 ============  ======  ===========  ================  ================  ================  ================
-rtl           pass    fail         -                 10 s, 452 MB      4 s, 80 MB        1 s, 331 MB
-regs          pass    fail         42 s, 539 MB      10 s, 529 MB      4 s, 103 MB       1 s, 393 MB
-ctu_ctrl      pass    fail         43 s, 522 MB      10 s, 504 MB      4 s, 99 MB        2 s, 451 MB
-fetch         pass    fail         39 s, 687 MB      12 s, 671 MB      5 s, 140 MB       2 s, 449 MB
-partition     pass    fail         39 s, 654 MB      18 s, 641 MB      5 s, 133 MB       2 s, 456 MB
-shell         pass    fail         49 s, 1,051 MB    26 s, 1,042 MB    4 s, 209 MB       5 s, 709 MB
-cur_store8    pass    fail         39 s, 505 MB      22 s, 500 MB      5 s, 89 MB        3 s, 410 MB
-cur_store16   pass    fail         42 s, 491 MB      27 s, 479 MB      6 s, 85 MB        4 s, 451 MB
-cur_store32   pass    fail         53 s, 481 MB      26 s, 475 MB      7 s, 80 MB        4 s, 441 MB
-cur_store64   pass    fail         43 s, 524 MB      22 s, 528 MB      6 s, 92 MB        4 s, 438 MB
-win_store8    pass    fail         48 s, 821 MB      25 s, 816 MB      4 s, 185 MB       3 s, 508 MB
-win_store16   pass    fail         57 s, 945 MB      22 s, 953 MB      5 s, 203 MB       3 s, 533 MB
-win_store32   pass    fail         54 s, 1,089 MB    27 s, 1,083 MB    6 s, 220 MB       4 s, 657 MB
-win_store64   pass    fail         64 s, 1,406 MB    33 s, 1,380 MB    8 s, 281 MB       4 s, 689 MB
-cluster8      pass    fail         118 s, 3,614 MB   91 s, 3,523 MB    11 s, 1,422 MB    7 s, 993 MB
-cluster16     pass    fail         118 s, 4,423 MB   -                 20 s, 2,064 MB    8 s, 1,162 MB
-cluster32     pass    fail         168 s, 8,570 MB   -                 34 s, 5,809 MB    7 s, 2,043 MB
-cluster64     -       -            not run
+rtl           pass    fail         -                 15 s, 459 MB      6 s, 79 MB        0 s, 207 MB
+regs          pass    fail         42 s, 539 MB      23 s, 549 MB      7 s, 105 MB       2 s, 331 MB
+ctu_ctrl      pass    fail         43 s, 522 MB      24 s, 516 MB      8 s, 96 MB        1 s, 291 MB
+fetch         pass    fail         39 s, 687 MB      25 s, 684 MB      9 s, 140 MB       3 s, 328 MB
+partition     pass    fail         39 s, 654 MB      27 s, 643 MB      8 s, 133 MB       1 s, 347 MB
+shell         pass    fail         49 s, 1,051 MB    18 s, 1,071 MB    8 s, 233 MB       1 s, 432 MB
+cur_store8    pass    fail         39 s, 505 MB      18 s, 504 MB      7 s, 89 MB        1 s, 298 MB
+cur_store16   pass    fail         42 s, 491 MB      15 s, 477 MB      6 s, 86 MB        1 s, 335 MB
+cur_store32   pass    fail         53 s, 481 MB      14 s, 485 MB      8 s, 84 MB        1 s, 334 MB
+cur_store64   pass    fail         43 s, 524 MB      20 s, 524 MB      6 s, 91 MB        2 s, 328 MB
+win_store8    pass    fail         48 s, 821 MB      20 s, 823 MB      8 s, 189 MB       1 s, 400 MB
+win_store16   pass    fail         57 s, 945 MB      16 s, 912 MB      7 s, 203 MB       1 s, 400 MB
+win_store32   pass    fail         54 s, 1,089 MB    20 s, 1,069 MB    7 s, 219 MB       1 s, 420 MB
+win_store64   pass    fail         64 s, 1,406 MB    35 s, 1,406 MB    11 s, 312 MB      2 s, 467 MB
+cluster8      pass    fail         118 s, 3,614 MB   83 s, 3,641 MB    19 s, 1,415 MB    3 s, 688 MB
+cluster16     pass    fail         118 s, 4,423 MB   95 s, 4,362 MB    22 s, 2,052 MB    4 s, 832 MB
+cluster32     pass    fail         168 s, 8,570 MB   225 s, 8,425 MB   38 s, 5,783 MB    6 s, 1,452 MB
 ============  ======  ===========  ================  ================  ================  ================
 
-Every netlist that was run passes the top-level test bit-exactly. No reset
-check passes, because ``res_last`` stays unknown for all 40 cycles after reset
-in every run, the RTL alone included. It is the only unknown signal in every
-run, and the partition comparator drives it. The other requirements of the
-reset check hold in every run.
+Every netlist that was run passes the top-level test bit-exactly. An earlier
+run of every unit with ``top_exact_pan10_sad`` itself, which enables only the
+16x16 and 32x32 sizes, passed as well. No reset check passes, because
+``res_last`` stays unknown for all 40 cycles after reset in every run, the RTL
+alone included. It is the only unknown signal in every run, and the partition
+comparator drives it. The other requirements of the reset check hold in every
+run.
 
-A copy of the register unit's netlist with two faults put in by hand (bit 0
-of ``ctu_x`` inverted at the unit's descriptor output, and the reset pin of the
+A copy of the register unit's netlist with two faults put in by hand (bit 0 of
+``ctu_x`` inverted at the unit's descriptor output, and the reset pin of the
 ``apb_pready`` register tied off) was run as the unit ``regs_mutant`` to show
-that both checks fail on a faulty netlist. Its test failed on the ``ctu_x``
-of the CTU headers and on PU costs against the model, and its reset check failed on ``apb_pready`` high in reset
-and in the first three cycles after it.
+that both checks fail on a faulty netlist. Its test failed on the ``ctu_x`` of
+the CTU headers and on PU costs against the model, and its reset check failed
+on ``apb_pready`` high in reset and in the first three cycles after it.
 
 Findings
 ~~~~~~~~
@@ -335,11 +341,11 @@ Equivalence of the other netlists    The check runs in ``make pnr``, so only the
                                      register unit was proved.
 Hold timing of the other units       Synthesis times setup only, and hold is signed off in
                                      layout.
-Other top-level tests on the         Each netlist runs one test, ``top_exact_pan10_sad``.
-netlists
+Other top-level tests on the         Each netlist ran ``netlist_exact_pan10_all`` and
+netlists                             ``top_exact_pan10_sad`` only.
 Netlist simulation with delays       The synthesized netlists run without delays, and no
                                      routed netlist was simulated.
-Netlist simulation of the 64x64       Its synthesis takes 12.6 GB and waited for other heavy
-cluster                              jobs on the shared build machine, so it did not run in
-                                     the time of this check.
+Netlist simulation of the 64x64      The synthesis of the cluster (12.6 GB) or of its parts
+cluster                              waited for other heavy jobs on the build machine and was
+                                     not run, so neither was its netlist simulation.
 ===================================  ========================================================
