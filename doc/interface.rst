@@ -94,8 +94,8 @@ Once ``res_valid`` is high, ``res_data`` and ``res_last`` hold and
 ``res_valid`` stays high until the beat is taken. Backpressure may last any
 time. Each CTU produces a header beat and then one beat per PU of its
 partition, in z-order. ``res_last`` marks the final beat, which is the
-header itself for a CTU without PU records. CTUs leave in the order their
-descriptors were pushed.
+header itself for a CTU without PU records, and it is low while
+``res_valid`` is low. CTUs leave in the order their descriptors were pushed.
 
 Header beat (``res_data[127] = 1``):
 

@@ -590,9 +590,10 @@ module alt_me_partition
       .count    (out_count)
   );
 
+  // the queue entries have no reset, so last is qualified to leave reset known
   assign res_valid = out_valid;
   assign res_data = out_head.beat;
-  assign res_last = out_head.last;
+  assign res_last = out_valid && out_head.last;
   assign out_pop = res_valid && res_ready;
 
   // completion, the slot is free once its last beat is taken

@@ -181,6 +181,9 @@ module alt_me_partition_sva
   a_res_known :
   assert property (res_valid |-> !$isunknown({res_data, res_last}));
 
+  a_last_low_when_idle :
+  assert property (!res_valid |-> !res_last);
+
   logic reset_armed;
 
   alt_reset_armed u_reset_armed (
