@@ -46,6 +46,17 @@ package alt_me_fme_pkg;
     return n == 8 ? 4 : 7;
   endfunction
 
+  // Banks of the intermediate buffer. The vertical pass keeps its eight taps in a window that
+  // takes one new row a cycle, so a bank count below eight costs 8 / banks - 1 fill cycles a
+  // pass and lets the larger sizes use fewer, deeper memory macros.
+  function automatic int unsigned fme_buffer_banks(input int unsigned n);
+    case (n)
+      8: return 8;
+      16, 32: return 2;
+      default: return 1;
+    endcase
+  endfunction
+
   function automatic int unsigned fme_budget(input int unsigned n);
     case (n)
       8: return 84;

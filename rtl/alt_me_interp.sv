@@ -30,17 +30,21 @@ module alt_me_interp
   localparam int unsigned BeatWidth = $clog2(Beats + 1);
   localparam int unsigned RawAddrWidth = Beats > 1 ? $clog2(Beats) : 1;
   localparam int unsigned BankBits = $clog2(WinBanks);
-  localparam int unsigned HorzBanks = FilterTaps;
-  localparam int unsigned HorzBankBits = $clog2(HorzBanks);
+  localparam int unsigned HorzBanks = fme_buffer_banks(N);
+  localparam int unsigned HorzShift = $clog2(HorzBanks);
+  localparam int unsigned HorzBankBits = HorzBanks > 1 ? HorzShift : 1;
   localparam int unsigned HorzDepth = Rows / HorzBanks;
   localparam int unsigned HorzAddrWidth = HorzDepth > 1 ? $clog2(HorzDepth) : 1;
+  localparam int unsigned FillSteps = FilterTaps / HorzBanks;
+  localparam int unsigned PassSteps = N + FillSteps - 1;
   localparam int unsigned FracRowWidth = FracKinds * (N + 1) * HorzWidth;
   localparam int unsigned HorzRowWidth = FracRowWidth + N * SampleWidth;
   localparam int unsigned Passes = fme_passes(N);
   localparam int unsigned PassWidth = $clog2(Passes);
   localparam int unsigned PuRowWidth = $clog2(N);
   // the stream starts once nine intermediate rows are written and every beat is in. from then on
-  // the horizontal pass writes a row each cycle and stays ahead of the stream's lowest tap.
+  // the horizontal pass writes a row each cycle and stays ahead of the newest row the stream
+  // reads, also while a fill reads several rows a cycle.
   localparam int unsigned StreamLead = 9;
 
   typedef enum logic [1:0] {
@@ -58,6 +62,7 @@ module alt_me_interp
 
   typedef logic [FracKinds-1:0][N:0][HorzWidth-1:0] frac_row_t;
   typedef logic [N-1:0][SampleWidth-1:0] whole_row_t;
+  typedef logic [HorzRowWidth-1:0] horz_row_t;
 
   interp_state_e state_q;
   interp_state_e state_next;
@@ -87,25 +92,34 @@ module alt_me_interp
   whole_row_t horz_out_whole;
   logic horz_busy;
   logic [CountWidth-1:0] horz_written_q;
-  logic [HorzBanks-1:0][HorzRowWidth-1:0] vert_rd_data;
+  logic [HorzBanks-1:0] vert_rd_en;
   logic [HorzBanks-1:0][HorzAddrWidth-1:0] vert_rd_addr;
+  horz_row_t [HorzBanks-1:0] vert_rd_data;
 
   // stream
   logic [PassWidth-1:0] stream_pass_q;
-  logic [PuRowWidth-1:0] stream_row_q;
+  logic [RowWidth-1:0] stream_step_q;
   logic stream_issue;
+  logic stream_fill;
+  logic stream_emit;
   logic stream_last;
+  logic [PuRowWidth-1:0] stream_pu_row;
   me_fme_pass_t stream_info;
-  logic [RowWidth-1:0] stream_window_row;
+  logic [RowWidth-1:0] stream_offset;
+  logic [RowWidth-1:0] stream_read_row;
+  logic [HorzBankBits-1:0] stream_rotate;
   stream_tag_t stream_tag_s0;
   logic stream_valid_s1;
-  logic [HorzBankBits-1:0] window_bank_s1;
+  logic fill_s1;
+  logic emit_s1;
+  logic [RowWidth-1:0] group_s1;
+  logic [HorzBankBits-1:0] rotate_s1;
   logic reversed_s1;
   stream_tag_t stream_tag_s1;
   logic stream_valid_s2;
+  logic reversed_s2;
   stream_tag_t stream_tag_s2;
-  frac_row_t [FilterTaps-1:0] taps_frac_s1;
-  whole_row_t [FilterTaps-1:0] taps_whole_s1;
+  horz_row_t [FilterTaps-1:0] window_q;
   frac_row_t [FilterTaps-1:0] taps_frac_s2;
   whole_row_t [FilterTaps-1:0] taps_whole_s2;
   logic [Phases-1:0] vert_head_valid;
@@ -228,34 +242,56 @@ module alt_me_interp
       .busy         (horz_busy)
   );
 
-  // intermediate buffer, bank b holds the rows with r mod 8 = b so that any eight
-  // consecutive rows come out in one cycle
+  // intermediate buffer, bank b holds the rows with r mod banks = b. a fill step reads one row
+  // from every bank and a later step reads one row from one bank.
   for (genvar bank = 0; bank < HorzBanks; bank++) begin : g_horz
     logic [RowWidth-1:0] row;
 
-    assign row = stream_window_row + RowWidth'(3'(bank - stream_window_row[HorzBankBits-1:0]));
-    assign vert_rd_addr[bank] = HorzAddrWidth'(row >> HorzBankBits);
+    assign row = stream_read_row + RowWidth'((bank - 32'(stream_rotate)) & (HorzBanks - 1));
+    assign vert_rd_addr[bank] = row[RowWidth-1:HorzShift];
+    assign vert_rd_en[bank] = stream_issue && (stream_fill || stream_rotate == HorzBankBits'(bank));
+
+    // the low bits of the row are the bank
+    if (HorzShift > 0) begin : g_bank_bits
+      logic [HorzShift-1:0] row_bank_unused;
+      assign row_bank_unused = row[HorzShift-1:0];
+    end
 
     alt_ram_1r1w #(
         .WIDTH(HorzRowWidth),
         .DEPTH(HorzDepth)
     ) u_buffer (
         .clk    (clk),
-        .wr_en  (horz_out_valid && horz_out_row[HorzBankBits-1:0] == HorzBankBits'(bank)),
-        .wr_addr(HorzAddrWidth'(horz_out_row >> HorzBankBits)),
+        .wr_en  (horz_out_valid && (32'(horz_out_row) & (HorzBanks - 1)) == bank),
+        .wr_addr(horz_out_row[RowWidth-1:HorzShift]),
         .wr_data({horz_out_frac, horz_out_whole}),
-        .rd_en  (stream_issue),
+        .rd_en  (vert_rd_en[bank]),
         .rd_addr(vert_rd_addr[bank]),
         .rd_data(vert_rd_data[bank])
     );
   end
 
-  // vertical stream, one pu row of one pass a cycle
+  // vertical stream. each pass fills the eight-row window in FillSteps steps, the last of which
+  // gives pu row 0, and then takes one row a step for the other pu rows.
   assign stream_issue = state_q == InterpStream;
+  assign stream_fill = stream_step_q < RowWidth'(FillSteps);
+  assign stream_pu_row = PuRowWidth'(stream_step_q - RowWidth'(FillSteps - 1));
   assign stream_last = stream_issue && stream_pass_q == PassWidth'(Passes - 1) &&
-      stream_row_q == PuRowWidth'(N - 1);
+      stream_step_q == RowWidth'(PassSteps - 1);
   assign stream_info = fme_pass(N, 32'(stream_pass_q));
-  assign stream_window_row = RowWidth'(stream_row_q) + RowWidth'(stream_info.lower);
+
+  if (FillSteps > 1) begin : g_fill
+    assign stream_emit = stream_step_q >= RowWidth'(FillSteps - 1);
+  end else begin : g_no_fill
+    assign stream_emit = 1'b1;
+  end
+
+  always_comb begin
+    if (stream_fill) stream_offset = stream_step_q << HorzShift;
+    else stream_offset = stream_step_q + RowWidth'(FilterTaps - FillSteps);
+    stream_read_row = stream_offset + RowWidth'(stream_info.lower);
+    stream_rotate   = HorzBankBits'(32'(stream_read_row) & (HorzBanks - 1));
+  end
 
   always_comb begin
     stream_tag_s0 = '0;
@@ -263,7 +299,7 @@ module alt_me_interp
     stream_tag_s0.phase_mode = stream_info.phase_mode;
     stream_tag_s0.header.parity = parity_q;
     stream_tag_s0.header.last_pass = stream_pass_q == PassWidth'(Passes - 1);
-    stream_tag_s0.header.row[PuRowWidth-1:0] = stream_row_q;
+    stream_tag_s0.header.row[PuRowWidth-1:0] = stream_pu_row;
     stream_tag_s0.header.phase_valid = stream_info.phase_valid;
     stream_tag_s0.header.phase_fy = stream_info.phase_fy;
   end
@@ -271,44 +307,63 @@ module alt_me_interp
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stream_pass_q <= '0;
-      stream_row_q <= '0;
+      stream_step_q <= '0;
       stream_valid_s1 <= 1'b0;
+      emit_s1 <= 1'b0;
       stream_valid_s2 <= 1'b0;
     end else begin
       if (stream_issue) begin
-        stream_row_q <= stream_row_q + 1'b1;
-        if (stream_row_q == PuRowWidth'(N - 1)) begin
+        if (stream_step_q == RowWidth'(PassSteps - 1)) begin
+          stream_step_q <= '0;
           stream_pass_q <= stream_last ? '0 : stream_pass_q + 1'b1;
+        end else begin
+          stream_step_q <= stream_step_q + 1'b1;
         end
       end
       stream_valid_s1 <= stream_issue;
-      stream_valid_s2 <= stream_valid_s1;
+      emit_s1 <= stream_issue && stream_emit;
+      stream_valid_s2 <= emit_s1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (stream_issue) begin
       stream_tag_s1 <= stream_tag_s0;
-      window_bank_s1 <= stream_window_row[HorzBankBits-1:0];
+      fill_s1 <= stream_fill;
+      group_s1 <= stream_step_q;
+      rotate_s1 <= stream_rotate;
       reversed_s1 <= stream_info.reversed;
     end
-    if (stream_valid_s1) stream_tag_s2 <= stream_tag_s1;
-  end
-
-  // window taps, reversed taps turn f1 into f3
-  always_comb begin
-    for (int tap = 0; tap < FilterTaps; tap++) begin
-      logic [HorzBankBits-1:0] bank;
-      if (reversed_s1) bank = window_bank_s1 + HorzBankBits'(7 - tap);
-      else bank = window_bank_s1 + HorzBankBits'(tap);
-      {taps_frac_s1[tap], taps_whole_s1[tap]} = vert_rd_data[bank];
+    if (emit_s1) begin
+      stream_tag_s2 <= stream_tag_s1;
+      reversed_s2   <= reversed_s1;
     end
   end
 
+  // window of eight consecutive rows, lowest first
   always_ff @(posedge clk) begin
     if (stream_valid_s1) begin
-      taps_frac_s2  <= taps_frac_s1;
-      taps_whole_s2 <= taps_whole_s1;
+      if (fill_s1) begin
+        for (int position = 0; position < FilterTaps; position++) begin
+          if (32'(group_s1) == position >> HorzShift) begin
+            window_q[position] <=
+                vert_rd_data[HorzBankBits'((32'(rotate_s1) + position) & (HorzBanks - 1))];
+          end
+        end
+      end else begin
+        for (int position = 0; position < FilterTaps - 1; position++) begin
+          window_q[position] <= window_q[position+1];
+        end
+        window_q[FilterTaps-1] <= vert_rd_data[rotate_s1];
+      end
+    end
+  end
+
+  // reversed taps turn f1 into f3
+  always_comb begin
+    for (int tap = 0; tap < FilterTaps; tap++) begin
+      if (reversed_s2) {taps_frac_s2[tap], taps_whole_s2[tap]} = window_q[FilterTaps-1-tap];
+      else {taps_frac_s2[tap], taps_whole_s2[tap]} = window_q[tap];
     end
   end
 

@@ -5,7 +5,8 @@ module alt_me_interp_sva
     parameter int unsigned N = 16,
     localparam int unsigned Rows = N + 8,
     localparam int unsigned RowWidth = $clog2(Rows),
-    localparam int unsigned CountWidth = $clog2(Rows + 1)
+    localparam int unsigned CountWidth = $clog2(Rows + 1),
+    localparam int unsigned Banks = fme_buffer_banks(N)
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -18,7 +19,8 @@ module alt_me_interp_sva
     input logic                  interp_cost_row_valid,
     input logic [           5:0] interp_cost_row_index,
     input logic                  stream_issue,
-    input logic [  RowWidth-1:0] stream_window_row,
+    input logic                  stream_fill,
+    input logic [  RowWidth-1:0] stream_read_row,
     input logic [CountWidth-1:0] horz_written_q
 );
 
@@ -81,11 +83,15 @@ module alt_me_interp_sva
   a_row_in_range :
   assert property (interp_cost_row_valid |-> 7'(interp_cost_row_index) < 7'(N));
 
-  // the vertical stream never reads an intermediate row before it is written
+  // the vertical stream never reads an intermediate row before it is written, and a fill reads
+  // one row from every bank
   a_stream_behind_horizontal :
   assert property (stream_issue |->
       horz_written_q == CountWidth'(Rows) ||
-      32'(horz_written_q) >= 32'(stream_window_row) + FilterTaps);
+      32'(horz_written_q) >= 32'(stream_read_row) + (stream_fill ? Banks : 1));
+
+  a_stream_within_buffer :
+  assert property (stream_issue |-> 32'(stream_read_row) + (stream_fill ? Banks : 1) <= Rows);
 
   c_job_with_beat :
   cover property (eng_fme_job_valid && eng_fme_block_valid);
@@ -254,7 +260,8 @@ bind alt_me_interp alt_me_interp_sva #(
     .interp_cost_row_valid(interp_cost_row_valid),
     .interp_cost_row_index(interp_cost_row.row),
     .stream_issue         (stream_issue),
-    .stream_window_row    (stream_window_row),
+    .stream_fill          (stream_fill),
+    .stream_read_row      (stream_read_row),
     .horz_written_q       (horz_written_q)
 );
 
