@@ -19,6 +19,16 @@ module alt_me_interp_column
   sum_t [FilterTaps-1:0] product_in;
   sum_t [FilterTaps-1:0] product_s1;
 
+  // bits a tap's product needs beyond its input, from the largest weight of the tap in any mode
+  function automatic int unsigned growth(input int tap);
+    case (tap)
+      0, 7: return 1;
+      1, 6: return 2;
+      2, 5: return 4;
+      default: return 6;
+    endcase
+  endfunction
+
   // quarter   -1 4 -10 58 17 -5 1 0
   // half      -1 4 -11 40 40 -11 4 -1
   // copy       0 0 0 0 64 0 0 0
@@ -75,8 +85,16 @@ module alt_me_interp_column
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (product_enable) product_s1 <= product_in;
+  // each product is kept at its own width and sign-extended for the tree
+  for (genvar tap = 0; tap < FilterTaps; tap++) begin : g_product
+    localparam int unsigned Width = ExtWidth + growth(tap);
+    logic signed [Width-1:0] product_q;
+
+    always_ff @(posedge clk) begin
+      if (product_enable) product_q <= Width'(product_in[tap]);
+    end
+
+    assign product_s1[tap] = sum_t'(product_q);
   end
 
   // two tree levels
