@@ -117,7 +117,6 @@ module alt_me_interp
   logic reversed_s1;
   stream_tag_t stream_tag_s1;
   logic stream_valid_s2;
-  logic reversed_s2;
   stream_tag_t stream_tag_s2;
   horz_row_t [FilterTaps-1:0] window_q;
   frac_row_t [FilterTaps-1:0] taps_frac_s2;
@@ -334,36 +333,35 @@ module alt_me_interp
       rotate_s1 <= stream_rotate;
       reversed_s1 <= stream_info.reversed;
     end
-    if (emit_s1) begin
-      stream_tag_s2 <= stream_tag_s1;
-      reversed_s2   <= reversed_s1;
-    end
+    if (emit_s1) stream_tag_s2 <= stream_tag_s1;
   end
 
-  // window of eight consecutive rows, lowest first
+  // window of eight consecutive rows in tap order. a reversed pass, which turns f1 into f3,
+  // fills and shifts it from the other end, to keep the mux off the filter's input path.
   always_ff @(posedge clk) begin
     if (stream_valid_s1) begin
       if (fill_s1) begin
         for (int position = 0; position < FilterTaps; position++) begin
           if (32'(group_s1) == position >> HorzShift) begin
-            window_q[position] <=
-                vert_rd_data[HorzBankBits'((32'(rotate_s1) + position) & (HorzBanks - 1))];
+            horz_row_t row;
+            row = vert_rd_data[HorzBankBits'((32'(rotate_s1)+position)&(HorzBanks-1))];
+            if (reversed_s1) window_q[FilterTaps-1-position] <= row;
+            else window_q[position] <= row;
           end
         end
+      end else if (reversed_s1) begin
+        for (int tap = FilterTaps - 1; tap > 0; tap--) window_q[tap] <= window_q[tap-1];
+        window_q[0] <= vert_rd_data[rotate_s1];
       end else begin
-        for (int position = 0; position < FilterTaps - 1; position++) begin
-          window_q[position] <= window_q[position+1];
-        end
+        for (int tap = 0; tap < FilterTaps - 1; tap++) window_q[tap] <= window_q[tap+1];
         window_q[FilterTaps-1] <= vert_rd_data[rotate_s1];
       end
     end
   end
 
-  // reversed taps turn f1 into f3
   always_comb begin
     for (int tap = 0; tap < FilterTaps; tap++) begin
-      if (reversed_s2) {taps_frac_s2[tap], taps_whole_s2[tap]} = window_q[FilterTaps-1-tap];
-      else {taps_frac_s2[tap], taps_whole_s2[tap]} = window_q[tap];
+      {taps_frac_s2[tap], taps_whole_s2[tap]} = window_q[tap];
     end
   end
 
