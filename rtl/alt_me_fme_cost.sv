@@ -24,6 +24,7 @@ module alt_me_fme_cost
 );
 
   localparam int unsigned PuRowWidth = $clog2(N);
+  localparam int unsigned DistBits = fme_dist_width(N);
   localparam int unsigned CurDepth = 2 * N;
   localparam int unsigned ProductWidth = LambdaWidth + 6;
   localparam int unsigned RateWidth = ProductWidth + 1 - LambdaFracBits;
@@ -68,7 +69,7 @@ module alt_me_fme_cost
   pass_tag_t row_tag;
   logic lane_valid;
   pass_tag_t lane_tag;
-  logic [Phases-1:0][FracSteps-1:0][DistWidth-1:0] lane_dist;
+  logic [Phases-1:0][FracSteps-1:0][DistBits-1:0] lane_dist;
 
   // rate and cost
   logic rate_busy;
@@ -78,7 +79,7 @@ module alt_me_fme_cost
   logic [1:0][FracSteps-1:0] excluded_y;
   logic pass_valid_s1;
   pass_tag_t pass_tag_s1;
-  logic [Phases-1:0][FracSteps-1:0][DistWidth-1:0] pass_dist_s1;
+  logic [Phases-1:0][FracSteps-1:0][DistBits-1:0] pass_dist_s1;
   logic [Phases-1:0][FracSteps-1:0][RateWidth-1:0] pass_rate_in;
   logic [Phases-1:0][FracSteps-1:0][RateWidth-1:0] pass_rate_s1;
   logic [Phases-1:0][FracSteps-1:0] pass_eligible_in;

@@ -1,8 +1,10 @@
 module alt_me_fme_lane
   import alt_me_pkg::*;
+  import alt_me_fme_pkg::*;
 #(
-    parameter int unsigned N = 16,
-    parameter int unsigned TAG_WIDTH = 1
+    parameter  int unsigned N         = 16,
+    parameter  int unsigned TAG_WIDTH = 1,
+    localparam int unsigned DistBits  = fme_dist_width(N)
 ) (
     input  logic                                  clk,
     input  logic                                  rst_n,
@@ -14,7 +16,7 @@ module alt_me_fme_lane
     input  logic [        N-1:0][SampleWidth-1:0] in_cur,
     output logic                                  distortion_valid,
     output logic [TAG_WIDTH-1:0]                  distortion_tag,
-    output logic [DistWidth-1:0]                  distortion
+    output logic [ DistBits-1:0]                  distortion
 );
 
   localparam int unsigned Segments = N / 8;
@@ -29,6 +31,7 @@ module alt_me_fme_lane
   localparam int unsigned RoundedWidth = 17;
   localparam int unsigned SadRowWidth = SampleWidth + $clog2(N);
   localparam int unsigned SegmentSumWidth = RoundedWidth + $clog2(Segments);
+  localparam int unsigned SadWidth = DistBits - 1;
 
   typedef logic signed [DiffWidth-1:0] diff_t;
   typedef logic signed [MidWidth-1:0] mid_t;
@@ -54,8 +57,8 @@ module alt_me_fme_lane
   logic sad_row_valid;
   span_t sad_row_span;
   logic [SadRowWidth-1:0] sad_row_sum;
-  logic [DistWidth-1:0] sad_acc_q;
-  logic [DistWidth-1:0] sad_total;
+  logic [SadWidth-1:0] sad_acc_q;
+  logic [SadWidth-1:0] sad_total;
 
   // satd
   logic satd_valid_s1;
@@ -82,8 +85,9 @@ module alt_me_fme_lane
   logic segment_valid;
   span_t segment_span;
   logic [SegmentSumWidth-1:0] segment_sum;
-  logic [DistWidth-1:0] satd_acc_q;
-  logic [DistWidth-1:0] satd_total;
+  logic [DistBits-1:0] segment_term;
+  logic [DistBits-1:0] satd_acc_q;
+  logic [DistBits-1:0] satd_total;
 
   // sad, absolute differences
   always_comb begin
@@ -133,7 +137,7 @@ module alt_me_fme_lane
       .out_sum  (sad_row_sum)
   );
 
-  assign sad_total = (sad_row_span.first ? '0 : sad_acc_q) + DistWidth'(sad_row_sum);
+  assign sad_total = (sad_row_span.first ? '0 : sad_acc_q) + SadWidth'(sad_row_sum);
 
   always_ff @(posedge clk) begin
     if (sad_row_valid) sad_acc_q <= sad_total;
@@ -310,7 +314,14 @@ module alt_me_fme_lane
     );
   end
 
-  assign satd_total = (segment_span.first ? '0 : satd_acc_q) + DistWidth'(segment_sum);
+  // the segment sum already has the distortion's width at 8x8
+  if (SegmentSumWidth < DistBits) begin : g_widen
+    assign segment_term = DistBits'(segment_sum);
+  end else begin : g_same
+    assign segment_term = segment_sum;
+  end
+
+  assign satd_total = (segment_span.first ? '0 : satd_acc_q) + segment_term;
 
   always_ff @(posedge clk) begin
     if (segment_valid) satd_acc_q <= satd_total;
@@ -325,7 +336,7 @@ module alt_me_fme_lane
 
   always_ff @(posedge clk) begin
     if (sad_row_valid && sad_row_span.last) begin
-      distortion <= sad_total;
+      distortion <= DistBits'(sad_total);
       distortion_tag <= sad_row_span.tag;
     end else if (segment_valid && segment_span.last) begin
       distortion <= satd_total;

@@ -57,6 +57,11 @@ package alt_me_fme_pkg;
     endcase
   endfunction
 
+  // distortion of a pu, at most (n / 8)^2 SATD blocks of 130,944 or n^2 SAD terms of 1,023
+  function automatic int unsigned fme_dist_width(input int unsigned n);
+    return 2 * $clog2(n) + 11;
+  endfunction
+
   function automatic int unsigned fme_budget(input int unsigned n);
     case (n)
       8: return 84;
