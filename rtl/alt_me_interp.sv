@@ -114,6 +114,7 @@ module alt_me_interp
   logic emit_s1;
   logic [RowWidth-1:0] group_s1;
   logic [HorzBankBits-1:0] rotate_s1;
+  logic lower_s1;
   logic reversed_s1;
   stream_tag_t stream_tag_s1;
   logic stream_valid_s2;
@@ -331,20 +332,22 @@ module alt_me_interp
       fill_s1 <= stream_fill;
       group_s1 <= stream_step_q;
       rotate_s1 <= stream_rotate;
+      lower_s1 <= stream_info.lower;
       reversed_s1 <= stream_info.reversed;
     end
     if (emit_s1) stream_tag_s2 <= stream_tag_s1;
   end
 
   // window of eight consecutive rows in tap order. a reversed pass, which turns f1 into f3,
-  // fills and shifts it from the other end, to keep the mux off the filter's input path.
+  // fills and shifts it from the other end, to keep the mux off the filter's input path. a fill
+  // starts at row 0 or 1, so its banks turn by the pass's lower bit alone.
   always_ff @(posedge clk) begin
     if (stream_valid_s1) begin
       if (fill_s1) begin
         for (int position = 0; position < FilterTaps; position++) begin
           if (32'(group_s1) == position >> HorzShift) begin
             horz_row_t row;
-            row = vert_rd_data[HorzBankBits'((32'(rotate_s1)+position)&(HorzBanks-1))];
+            row = vert_rd_data[HorzBankBits'((32'(lower_s1)+position)&(HorzBanks-1))];
             if (reversed_s1) window_q[FilterTaps-1-position] <= row;
             else window_q[position] <= row;
           end
