@@ -359,6 +359,14 @@ number below its own count (a window row below 200, a block row below
 below the depth, and the wrapper's bound checker asserts this on every enabled
 read and write in simulation.
 
+The refinement filters one row of the PU's block a cycle horizontally into an
+intermediate buffer, then streams it vertically, one PU row of one pass a cycle,
+through a window of the eight rows that the vertical filter needs. A pass fills
+the window from the buffer and then takes one new row a cycle. The buffer of the
+8x8 and 16x16 sizes has eight banks, so a fill takes one cycle. The 32x32 size
+has two banks and the 64x64 size one, so that their buffers map to fewer and
+deeper memory macros, and a pass then costs 3 or 7 more cycles.
+
 The refinement of one PU must finish within these cycle counts, from the
 integer winner to the final result:
 
