@@ -363,8 +363,8 @@ The refinement filters one row of the PU's block a cycle horizontally into an
 intermediate buffer, then streams it vertically, one PU row of one pass a cycle,
 through a window of the eight rows that the vertical filter needs. A pass fills
 the window from the buffer and then takes one new row a cycle. The buffer of the
-8x8 and 16x16 sizes has eight banks, so a fill takes one cycle. The 32x32 size
-has two banks and the 64x64 size one, so that their buffers map to fewer and
+8x8 size has eight banks, so a fill takes one cycle. The 16x16 and 32x32 sizes
+have two banks and the 64x64 size one, so that their buffers map to fewer and
 deeper memory macros, and a pass then costs 3 or 7 more cycles.
 
 The refinement of one PU must finish within these cycle counts, from the

@@ -51,8 +51,8 @@ package alt_me_fme_pkg;
   // pass and lets the larger sizes use fewer, deeper memory macros.
   function automatic int unsigned fme_buffer_banks(input int unsigned n);
     case (n)
-      8, 16: return 8;
-      32: return 2;
+      8: return 8;
+      16, 32: return 2;
       default: return 1;
     endcase
   endfunction

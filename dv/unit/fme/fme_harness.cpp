@@ -35,10 +35,10 @@ constexpr int kPicture = 256;
 
 int budget(int n) { return n == 8 ? 84 : n == 16 ? 190 : n == 32 ? 320 : 560; }
 
-// the 32x32 and 64x64 sizes spend 3 and 7 cycles a pass refilling the vertical window from
-// their intermediate buffer of two banks and one
-int measured_interval(int n) { return n == 8 ? 47 : n == 16 ? 127 : n == 32 ? 260 : 512; }
-int measured_latency(int n) { return n == 8 ? 71 : n == 16 ? 152 : n == 32 ? 285 : 538; }
+// the larger sizes spend 3 or 7 cycles a pass refilling the vertical window from their
+// intermediate buffer of two banks or one
+int measured_interval(int n) { return n == 8 ? 47 : n == 16 ? 148 : n == 32 ? 260 : 512; }
+int measured_latency(int n) { return n == 8 ? 71 : n == 16 ? 173 : n == 32 ? 285 : 538; }
 
 enum Content { kNoise, kFullScale, kSmooth, kFlat, kPlanted, kExtreme, kContents };
 const char* const kContentName[kContents] = {"noise",   "full-scale", "smooth",
