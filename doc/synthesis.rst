@@ -217,3 +217,92 @@ Hold timing of the other units       Synthesis times setup only, and hold is sig
 Simulation of the netlist from       Needs a netlist of the whole block, which is not built.
 unknown values
 ===================================  ========================================================
+
+Refinement area
+---------------
+
+The interpolation unit (``alt_me_interp``) and the refinement cost unit
+(``alt_me_fme_cost``) are most of each cluster. Synthesized alone before the
+changes below, the two had 396,000 cells at 8x8 and 1.6 million at 64x64,
+against 468,000 and 1.9 million for the whole cluster8 and cluster64 of the
+results above.
+
+The arrays that hold samples or sums for longer than one pipeline stage are
+listed below with their size at N = 8, 16, 32 and 64, after the changes.
+
+=====================  ====================  ==================================  ============================================
+Array                  Bits                  Held in                             Reason
+=====================  ====================  ==================================  ============================================
+Block rows             2,560, 7,680,         16 wrappers in flops                A block beat writes all 16 banks in one
+(interpolation)        19,200, 57,600                                            cycle, and a bank of at most five words has
+                                                                                 no macro tiling smaller than its flops.
+Intermediate rows      8,192, 23,424,        8 wrappers in flops at 8, then 2    Read one row a bank per cycle. The larger
+(interpolation)        76,160, 270,720       of 22 macros at 16, 2 of 42 at 32   sizes use two banks or one, so that the
+                                             and 1 of 59 at 64                   macros are deep enough to be used.
+Vertical window        4,096, 7,808,         Flops                               All eight rows feed the filter in the same
+(interpolation)        15,232, 30,080                                            cycle.
+Current rows           1,280, 5,120,         Wrapper, flops at 8, then 4, 5      Written and read one row a cycle.
+(cost)                 20,480, 81,920        and 10 macros
+SATD coefficients      15,232, 15,232,       Flops                               Every coefficient of a block is updated in
+(cost, every lane)     30,464, 60,928                                            every cycle of its eight rows.
+Position costs         1,617                 Flops                               The compare tree reads all 49 in one cycle.
+(cost)
+Rate terms (cost)      868                   Flops                               Read by every lane in the same cycle.
+=====================  ====================  ==================================  ============================================
+
+The intermediate rows of one block are ``N + 8`` rows of ``48 (N + 1) + 10 N``
+bits, the 16-bit horizontal values of the three fractions and the whole
+samples. Before, every size kept them in eight banks, so that any eight
+consecutive rows came out in one cycle. At 64x64 that took 656 macros used
+9 words deep of 32, and the smaller sizes kept the rows in flops. The vertical
+pass now keeps its eight rows in a window that takes one new row a cycle, so
+the buffers of the larger sizes can have fewer and deeper banks. Each vertical
+filter product is also held at the width of its tap's largest weight instead
+of the full sum width, and the SAD and SATD accumulators of a lane have
+``2 log2(N) + 11`` bits instead of 23 at every size.
+
+The 64x64 size keeps seven lanes. Each lane takes one PU row of one position
+a cycle, and the 49 positions of 64 rows need 3,136 lane cycles, so fewer
+lanes cannot meet the 560-cycle budget of a 64x64 refinement.
+
+=============  ===========================================  ===========================================
+Unit           Before: cells, area (um2), registers,        After: cells, area (um2), registers,
+               macros, slack (ps)                           macros, slack (ps)
+=============  ===========================================  ===========================================
+interp8        153,068, 22,895, 36,431, 0, 13               153,475, 22,910, 36,245, 0, 164
+interp16       267,349, 40,254, 65,146, 0, 10               165,345, 27,978, 33,665, 44, 4
+interp32       640,172, 96,397, 160,869, 0, 1               335,070, 56,468, 68,989, 84, 3
+interp64       739,411, 163,613, 155,953, 656, 1            692,196, 119,161, 154,985, 59, 26
+fme_cost8      243,122, 33,662, 39,124, 0, 20               238,367, 32,933, 38,078, 0, 13
+fme_cost64     858,968, 123,809, 128,331, 10, 7             858,274, 123,999, 128,324, 10, 15
+=============  ===========================================  ===========================================
+
+Slack is the synthesis estimate of the layout, as in the results above.
+Counted as often as the top level instantiates each unit, the parts measured
+here lose about 574,000 cells, 161,000 registers, 425 macros and 0.11 mm2 of
+cell and macro area. The figures were measured by
+``make synth-UNIT SYNTH_UNIT_TABLE=TABLE``, with a table of these rows in the
+format of ``syn/units.txt``:
+
+.. code-block:: none
+
+   interp8      alt_me_interp     N=8
+   interp16     alt_me_interp     N=16
+   interp32     alt_me_interp     N=32
+   interp64     alt_me_interp     N=64
+   fme_cost8    alt_me_fme_cost   N=8
+   fme_cost64   alt_me_fme_cost   N=64
+
+The refinement cycles per PU, from the integer winner to the result, were
+measured by ``make test`` (fme_n8 to fme_n64), and the CTU intervals by
+``make test`` (top_target_worst_case and top_target_average):
+
+=========================================  ==================  ==================  ===========
+Figure                                     Before              After               Target
+=========================================  ==================  ==================  ===========
+Refinement cycles per PU, 8/16/32/64       71/152/264/489      71/173/285/538      84/190/320/
+                                                                                   560
+Worst case, cycles per CTU                 2,439               2,445               3,900
+Worst case, continuing CTUs                2,064               2,064
+Average on the test clips, cycles per CTU  2,326               2,358               1,975
+=========================================  ==================  ==================  ===========
