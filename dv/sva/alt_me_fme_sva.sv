@@ -63,12 +63,13 @@ module alt_me_interp_sva
   a_beat_in_range :
   assert property (eng_fme_block_valid |-> eng_fme_block_beat < 3'(Beats));
 
-  // power-on flops see no reset edge until the first clock, so reset checks start after it
-  logic reset_armed = 1'b0;
+  logic reset_armed;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) reset_armed <= 1'b1;
-  end
+  alt_reset_armed u_reset_armed (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .armed(reset_armed)
+  );
 
   a_ready_low_in_reset :
   assert property (@(posedge clk) disable iff (1'b0) reset_armed && !rst_n |-> !fme_eng_job_ready);
