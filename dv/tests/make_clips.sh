@@ -18,9 +18,11 @@ while read -r name size frames format graph; do
     *) echo "make_clips: $name has unknown format $format" >&2; status=1; continue ;;
   esac
 
-  # one filter thread keeps the random sources reproducible
+  # The random sources of the lavfi graph draw other samples on another processor count, so the
+  # count is forced to one to make the clips alike on every machine.
   file=$out/$name.yuv
-  if ! ffmpeg -nostdin -hide_banner -loglevel error -filter_threads 1 -f lavfi -i "$graph" \
+  if ! ffmpeg -nostdin -hide_banner -loglevel error -cpucount 1 -filter_threads 1 -f lavfi \
+    -i "$graph" \
     -frames:v "$frames" -pix_fmt "$format" -f rawvideo -y "$file.part"; then
     echo "make_clips: ffmpeg failed on $name" >&2
     status=1
