@@ -297,7 +297,9 @@ flip-flop cells. The sum of a cluster's three parts differs from the flat
 cluster run of the results table by up to 10% (515,000 cells against 468,000
 at 8x8, 606,000 against 618,000 at 16x16, 1,282,000 against 1,283,000 at
 32x32 and 1,972,000 against 1,923,000 at 64x64), and the registers by at
-most 2.6%. Figures are in thousands.
+most 2.6%. Figures are in thousands. They were measured before the change
+to the intermediate buffer described under Refinement area below, which took
+the interpolation units of 16x16 and larger down by 47,000 to 305,000 cells.
 
 TZ engine, with its 16 SAD trees, the SAD datapath that holds the current
 rows and the accumulators, the candidate issue, the search control with its
