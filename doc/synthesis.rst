@@ -524,45 +524,41 @@ outputs at the top level.
 Results
 ~~~~~~~
 
-Measured by ``make netlist-check``, with the model built by two jobs. Times
-are wall-clock seconds and memory is the peak resident size, both from
-``time``. The first build is each unit's first model build, and the final run
-built every model again and gave the other columns.
-The netlists were synthesized by ``make synth`` with two threads for this
-check: the register unit and the CTU controller in 11 s, the fetcher, the
-partition comparator, the stores and the shell in 185 s at a peak of 0.9 GB,
-and the 8x8, 16x16 and 32x32 clusters in 219 s, 245 s and
-400 s at peaks of 2.8 GB, 3.6 GB and 6.9 GB.
+Measured by ``make netlist-check``, the clusters on the release RTL and the
+other units before the refinement area change, which does not touch them,
+with the model built by
+two jobs, while other jobs shared the build machine. Times are wall-clock
+seconds and memory is the peak resident size, both from ``time``. The netlists
+were synthesized by ``make synth`` for this run. An earlier run on the RTL
+before the release's changes to the CTU controller, the TZ engine and the
+refinement gave the same verdicts for the test and found ``res_last`` unknown
+after reset (see Findings).
 
-============  ======  ===========  ================  ================  ================  ================
-Unit          Test    Reset        First build       Final build       Test run          Reset check
-============  ======  ===========  ================  ================  ================  ================
-rtl           pass    fail         -                 15 s, 459 MB      6 s, 79 MB        0 s, 207 MB
-regs          pass    fail         42 s, 539 MB      23 s, 549 MB      7 s, 105 MB       2 s, 331 MB
-ctu_ctrl      pass    fail         43 s, 522 MB      24 s, 516 MB      8 s, 96 MB        1 s, 291 MB
-fetch         pass    fail         39 s, 687 MB      25 s, 684 MB      9 s, 140 MB       3 s, 328 MB
-partition     pass    fail         39 s, 654 MB      27 s, 643 MB      8 s, 133 MB       1 s, 347 MB
-shell         pass    fail         49 s, 1,051 MB    18 s, 1,071 MB    8 s, 233 MB       1 s, 432 MB
-cur_store8    pass    fail         39 s, 505 MB      18 s, 504 MB      7 s, 89 MB        1 s, 298 MB
-cur_store16   pass    fail         42 s, 491 MB      15 s, 477 MB      6 s, 86 MB        1 s, 335 MB
-cur_store32   pass    fail         53 s, 481 MB      14 s, 485 MB      8 s, 84 MB        1 s, 334 MB
-cur_store64   pass    fail         43 s, 524 MB      20 s, 524 MB      6 s, 91 MB        2 s, 328 MB
-win_store8    pass    fail         48 s, 821 MB      20 s, 823 MB      8 s, 189 MB       1 s, 400 MB
-win_store16   pass    fail         57 s, 945 MB      16 s, 912 MB      7 s, 203 MB       1 s, 400 MB
-win_store32   pass    fail         54 s, 1,089 MB    20 s, 1,069 MB    7 s, 219 MB       1 s, 420 MB
-win_store64   pass    fail         64 s, 1,406 MB    35 s, 1,406 MB    11 s, 312 MB      2 s, 467 MB
-cluster8      pass    fail         118 s, 3,614 MB   83 s, 3,641 MB    19 s, 1,415 MB    3 s, 688 MB
-cluster16     pass    fail         118 s, 4,423 MB   95 s, 4,362 MB    22 s, 2,052 MB    4 s, 832 MB
-cluster32     pass    fail         168 s, 8,570 MB   225 s, 8,425 MB   38 s, 5,783 MB    6 s, 1,452 MB
-============  ======  ===========  ================  ================  ================  ================
+============  ======  ======  =================  =================  =================
+Unit          Test    Reset   Model build        Test run           Reset check
+============  ======  ======  =================  =================  =================
+rtl           pass    pass    20 s, 469 MB       27 s, 88 MB        3 s, 378 MB
+regs          pass    pass    22 s, 544 MB       23 s, 111 MB       4 s, 476 MB
+ctu_ctrl      pass    pass    22 s, 551 MB       25 s, 105 MB       4 s, 497 MB
+fetch         pass    pass    25 s, 686 MB       20 s, 149 MB       3 s, 465 MB
+partition     pass    pass    21 s, 663 MB       18 s, 148 MB       4 s, 509 MB
+shell         pass    pass    25 s, 1,070 MB     19 s, 241 MB       7 s, 723 MB
+cur_store8    pass    pass    23 s, 504 MB       25 s, 97 MB        4 s, 475 MB
+cur_store16   pass    pass    27 s, 482 MB       34 s, 93 MB        5 s, 482 MB
+cur_store32   pass    pass    29 s, 485 MB       25 s, 93 MB        4 s, 459 MB
+cur_store64   pass    pass    25 s, 531 MB       21 s, 98 MB        4 s, 511 MB
+win_store8    pass    pass    26 s, 852 MB       17 s, 195 MB       4 s, 563 MB
+win_store16   pass    pass    27 s, 930 MB       20 s, 212 MB       4 s, 572 MB
+win_store32   pass    pass    29 s, 1,110 MB     16 s, 231 MB       4 s, 667 MB
+win_store64   pass    pass    34 s, 1,401 MB     19 s, 310 MB       5 s, 750 MB
+cluster8      pass    pass    100 s, 3,625 MB    27 s, 1,383 MB     6 s, 1,053 MB
+cluster16     pass    pass    91 s, 3,844 MB     42 s, 1,672 MB     10 s, 1,086 MB
+cluster32     pass    pass    272 s, 6,680 MB    235 s, 4,061 MB    34 s, 1,675 MB
+============  ======  ======  =================  =================  =================
 
-Every netlist that was run passes the top-level test bit-exactly. An earlier
-run of every unit with ``top_exact_pan10_sad`` itself, which enables only the
-16x16 and 32x32 sizes, passed as well. No reset check passes, because
-``res_last`` stays unknown for all 40 cycles after reset in every run, the RTL
-alone included. It is the only unknown signal in every run, and the partition
-comparator drives it. The other requirements of the reset check hold in every
-run.
+Every netlist that was run passes the top-level test bit-exactly and the
+reset check. The 64x64 cluster was not synthesized for this check, so its
+netlist has not been simulated.
 
 A copy of the register unit's netlist with two faults put in by hand (bit 0 of
 ``ctu_x`` inverted at the unit's descriptor output, and the reset pin of the
@@ -581,6 +577,9 @@ Stimulus        Reset from unknown values, ``rst_n`` low for four clocks, idle
 Expected        ``res_last`` known (0 or 1) from the release of reset on
 Seen            ``res_last`` unknown in each of the 40 cycles after
                 ``rst_n`` rises, with ``res_valid`` low
+Fixed           ``res_last`` is now low while ``res_valid`` is low, as the
+                interface specification states, and the partition checker
+                asserts it
 ==============  ==============================================================
 
 Not run
