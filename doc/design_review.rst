@@ -138,8 +138,9 @@ specification.
        land in the four slots outside the previous window. They and the
        current block are fetched during the previous CTU's search, and only
        the other ten stripes wait for its release. A padded stripe is written
-       eight rows per store write. The row start takes 3,308 cycles, and the
-       clips' average fell from 2,326 to 2,137 cycles per CTU.
+       eight rows per store write. The row start took 3,308 cycles and the
+       clips' average fell from 2,326 to 2,137 cycles per CTU. With the
+       release's smaller refinement buffers they measure 3,416 and 2,163.
      - top_target_worst_case (interval per CTU printed in its log),
        top_target_average, top_invalid_row_break, ctu_ctrl (every window
        command checked against the windows still read, reloads written during
@@ -159,7 +160,7 @@ specification.
        the current one. Sixteen vectors cover all sixteen phases and integer
        parts over the whole search range, on four textured clips, with
        sizes 8 and 16, lambda 0 and a zero predictor. The per-block case is
-       kept as a stress case. The target measures 7.8% and stays missed,
+       kept as a stress case. The target measures 8.6% and stays missed,
        because a search that starts from the zero vector finds small
        displacements and misses most large ones (see the known issues).
      - top_target_planted, top_planted_noise10, top_planted_grain10,

@@ -340,18 +340,19 @@ model alone gives the same figures.
 ==========  =========  =====================  ==========================
 Clip        Pairs      Vectors                16x16 PUs exact
 ==========  =========  =====================  ==========================
-noise10     0 to 3     draw of 16, seed 1     1 of 64 (1.6%)
-grain10     4 to 7     draw of 16, seed 1     3 of 64 (4.7%)
+noise10     0 to 3     draw of 16, seed 1     0 of 64 (0.0%)
+grain10     4 to 7     draw of 16, seed 1     1 of 64 (1.6%)
 mpan10      8 to 11    draw of 16, seed 1     15 of 64 (23.4%)
-octave10    12 to 15   draw of 16, seed 1     1 of 64 (1.6%)
-all clips                                     20 of 256 (7.8%), none left
+octave10    12 to 15   draw of 16, seed 1     6 of 64 (9.4%)
+all clips                                     22 of 256 (8.6%), none left
                                               out
 ==========  =========  =====================  ==========================
 
-The worst case measured by ``make test`` (``top_target_worst_case``) has
-rows of 2,439 and 2,413 cycles per CTU, and its largest interval is 4,614
-cycles, at the first CTU of row 1, whose reload waits until the previous CTU
-has released its window. Every other interval is 2,073 cycles or less.
+The worst case measured by ``make test`` (``top_target_worst_case``) has a
+worst row of 2,398 cycles per CTU, and its largest interval is 3,416 cycles,
+at the first CTU of row 1, whose reload finishes its last ten stripes only
+after the previous CTU has released its window. Before the reload overlap
+this interval was 4,614 cycles.
 
 The traffic figure counts every beat at the AXI port, reads past a stripe's
 end included, in units of 10^9 bytes. A continuing CTU fetches four stripes
