@@ -131,6 +131,7 @@ endef
 PNR_UNITS ?= $(foreach row,$(SYNTH_UNIT_ROWS),$\
 	$(if $(findstring $(comma)layout:parts,$(row)),,$(call synth_unit_name,$(row))))
 PNR_JOBS ?= $(SIM_JOBS)
+EQ_WALL_S ?= 3600
 pnr_results = $(PNR_DIR)/$(1)/results/asap7/$(LAYOUT_NAME)/base
 pnr_flow = env -u MAKEFLAGS -u MAKELEVEL make --no-print-directory -f $$FLOW_HOME/Makefile \
 	DESIGN_CONFIG=$(ROOT)/$(LAYOUT_CONFIG) DESIGN_NAME=$(word 2,$(call synth_unit_row,$(1))) \
@@ -196,7 +197,7 @@ eq-$(1):
 	echo "clock: ['clk']"; \
 	echo "hints: ['in/stages']"; \
 	echo "threads: $(PNR_JOBS)"; \
-	echo "budget_wall_s: 3600"; } > $(PNR_DIR)/$(1)/eq/job.yaml
+	echo "budget_wall_s: $(EQ_WALL_S)"; } > $(PNR_DIR)/$(1)/eq/job.yaml
 	@cd $$$$(realpath $(PNR_DIR)/$(1)/eq) && eqcheck --config job.yaml
 	@echo "equivalence proved" > $(PNR_DIR)/$(1)/equivalence.txt
 endef
