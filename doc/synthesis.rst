@@ -215,45 +215,49 @@ not pair registers one to one, because synthesis removes registers that the
 reset leaves constant, and it proves that every run of the routed netlist is
 a run of the RTL, whose registers without reset may power up as suits. The
 stricter check, that the two agree for every power-up of those registers,
-fails on the CTU controller, where synthesis has replaced bits 101 and 102 of
-the fetch command register (``row0``), which has no reset, by constants.
+fails on the CTU controller of the release RTL, where synthesis has replaced
+bits 101 and 102 of the fetch command register (``row0``), which has no
+reset, by constants.
 
 Measured by ``make pnr-UNIT`` for each unit named, with four threads. Time
 is the wall time of synthesis, layout, check and equivalence together, and
 peak is the largest memory of any of those steps. Cells and area count
 standard cells and macros without fill and decoupling cells, and utilization
-is that area over the core.
+is that area over the core. The last column names the RTL that a unit was
+laid out from. Release rows were run on the release RTL. Earlier rows were
+run before the CTU controller and TZ engine changes, and have not been run
+again since.
 
-===========  =======  ======  ====  ========  =======  ========  =======  ====  =======  ===========  =====  =======
-Unit         Cells    Area    Util  WC setup  WC hold  BC setup  BC hold  DRC   Routed   Equivalence  Time   Peak
+===========  =======  ======  ====  ========  =======  ========  =======  ====  =======  ===========  =====  =======  =======
+Unit         Cells    Area    Util  WC setup  WC hold  BC setup  BC hold  DRC   Routed   Equivalence  Time   Peak  RTL
                       (um2)   (%)   (ps)      (ps)     (ps)      (ps)           nets                  (min)  (GB)
-===========  =======  ======  ====  ========  =======  ========  =======  ====  =======  ===========  =====  =======
-regs          10,020   1,370    43     305.0     38.4     583.1     36.9     0    9,464  Proved         2.7      0.4
-ctu_ctrl      10,691   1,402    46     671.6     32.8     785.0     25.0     0   10,367  Proved         1.6      0.4
-fetch         40,051   5,299    44     184.6     57.9    1166.5     32.2     0   39,079  Not proved    20.3      0.7
-partition          -       -     -         -        -         -        -  1056        -  Proved         4.1      0.8
-cur_store8         -       -     -         -        -         -        -  1132        -  Proved         4.2      0.6
-cur_store16        -       -     -         -        -         -        -     -        -  Not run          -        -
-cur_store32        -       -     -         -        -         -        -     -        -  Not run          -        -
-cur_store64        -       -     -         -        -         -        -     -        -  Not run          -        -
-win_store8         -       -     -         -        -         -        -     -        -  Not run          -        -
-win_store16        -       -     -         -        -         -        -     -        -  Not run          -        -
-win_store32        -       -     -         -        -         -        -     -        -  Not run          -        -
-win_store64        -       -     -         -        -         -        -     -        -  Not run          -        -
-shell              -       -     -         -        -         -        -     -        -  Not run          -        -
-tz8          117,252  14,429    53     293.9     35.7     573.1     17.4     0  120,103  Proved         6.7      2.1
-tz16         193,441  23,730    55     177.7     40.4     592.0     19.5     0  198,352  Proved        16.4      2.9
-interp8      195,543  26,437    46     390.1     64.6     793.5     25.5     0  207,442  Proved        11.7      2.8
-tz32               -       -     -         -        -         -        -     -        -  Not run          -        -
-fme16              -       -     -         -        -         -        -     -        -  Not run          -        -
-fme8               -       -     -         -        -         -        -     -        -  Not run          -        -
-interp16           -       -     -         -        -         -        -     -        -  Not run          -        -
-tz64               -       -     -         -        -         -        -     -        -  Not run          -        -
-fme32              -       -     -         -        -         -        -     -        -  Not run          -        -
-interp32           -       -     -         -        -         -        -     -        -  Not run          -        -
-interp64           -       -     -         -        -         -        -     -        -  Not run          -        -
-fme64              -       -     -         -        -         -        -     -        -  Not run          -        -
-===========  =======  ======  ====  ========  =======  ========  =======  ====  =======  ===========  =====  =======
+===========  =======  ======  ====  ========  =======  ========  =======  ====  =======  ===========  =====  =======  =======
+regs          10,020   1,370    43     305.0     38.4     583.1     36.9     0    9,464  Proved         2.7      0.4  Earlier
+ctu_ctrl      10,695   1,412    46     743.4     33.3     789.7     24.6     0   10,371  Proved         2.2      0.4  Release
+fetch         40,051   5,299    44     184.6     57.9    1166.5     32.2     0   39,079  Not proved    20.3      0.7  Earlier
+partition          -       -     -         -        -         -        -  1056        -  Proved         4.1      0.8  Earlier
+cur_store8         -       -     -         -        -         -        -  1132        -  Proved         4.2      0.6  Earlier
+cur_store16        -       -     -         -        -         -        -     -        -  Not run          -        -  -
+cur_store32        -       -     -         -        -         -        -     -        -  Not run          -        -  -
+cur_store64        -       -     -         -        -         -        -     -        -  Not run          -        -  -
+win_store8         -       -     -         -        -         -        -     -        -  Not run          -        -  -
+win_store16        -       -     -         -        -         -        -     -        -  Not run          -        -  -
+win_store32        -       -     -         -        -         -        -     -        -  Not run          -        -  -
+win_store64        -       -     -         -        -         -        -     -        -  Not run          -        -  -
+shell              -       -     -         -        -         -        -     -        -  Not run          -        -  -
+tz8          117,252  14,429    53     293.9     35.7     573.1     17.4     0  120,103  Proved         6.7      2.1  Earlier
+tz16         193,441  23,730    55     177.7     40.4     592.0     19.5     0  198,352  Proved        16.4      2.9  Earlier
+interp8      195,543  26,437    46     390.1     64.6     793.5     25.5     0  207,442  Proved        11.7      2.8  Earlier
+tz32               -       -     -         -        -         -        -     -        -  Not run          -        -  -
+fme16              -       -     -         -        -         -        -     -        -  Not run          -        -  -
+fme8               -       -     -         -        -         -        -     -        -  Not run          -        -  -
+interp16           -       -     -         -        -         -        -     -        -  Not run          -        -  -
+tz64               -       -     -         -        -         -        -     -        -  Not run          -        -  -
+fme32              -       -     -         -        -         -        -     -        -  Not run          -        -  -
+interp32           -       -     -         -        -         -        -     -        -  Not run          -        -  -
+interp64           -       -     -         -        -         -        -     -        -  Not run          -        -  -
+fme64              -       -     -         -        -         -        -     -        -  Not run          -        -  -
+===========  =======  ======  ====  ========  =======  ========  =======  ====  =======  ===========  =====  =======  =======
 
 Every unit that routed has positive setup and hold slack at both corners,
 so no RTL path was changed for timing. Hold repair is a large share of the
