@@ -234,7 +234,7 @@ Unit         Cells    Area    Util  WC setup  WC hold  BC setup  BC hold  DRC   
 ===========  =======  ======  ====  ========  =======  ========  =======  ====  =======  ===========  =====  =======  =======
 regs          10,020   1,370    43     305.0     38.4     583.1     36.9     0    9,464  Proved         2.7      0.4  Earlier
 ctu_ctrl      10,695   1,412    46     743.4     33.3     789.7     24.6     0   10,371  Proved         2.2      0.4  Release
-fetch         40,051   5,299    44     184.6     57.9    1166.5     32.2     0   39,079  Not proved    20.3      0.7  Earlier
+fetch         40,395   5,339    44     173.6     61.1    1168.5     32.5     0   39,428  Not proved    26.7      2.2  Release
 partition          -       -     -         -        -         -        -  1056        -  Proved         4.1      0.8  Earlier
 cur_store8         -       -     -         -        -         -        -  1132        -  Proved         4.2      0.6  Earlier
 cur_store16        -       -     -         -        -         -        -     -        -  Not run          -        -  -
@@ -266,11 +266,12 @@ from synthesis), 49,013 to the 16x16 one (117,365) and 23,189 to the 8x8
 interpolation unit (153,068).
 
 The register unit was proved by the stricter check, for every power-up of
-its registers without reset, before the check was changed. The fetcher's time includes its
-stopped equivalence check, and the times of the two units that did not route
-are those of their second attempts.
+its registers without reset, before the check was changed. The fetcher's
+time includes its equivalence check up to the end of its budget, and the
+times of the two units that did not route are those of their second
+attempts.
 
-The units below did not close, and each was stopped after two attempts:
+The units below did not close and are not tried again:
 
 * partition: the router ended with 915 DRC violations at a macro halo of
   6 um and 1,056 at 10 um. Every violation lies within 1 um of one of the
@@ -282,10 +283,17 @@ The units below did not close, and each was stopped after two attempts:
 * cur_store8: 3,108 violations at 6 um and 1,132 at 10 um, nearly all at
   its 24 regfile macros. The router names as the cause the wires over the
   macros and the supply straps that cross them.
-* fetch: the layout closed, with no DRC violation and positive slack at both
-  corners, but the equivalence check gave no answer. It was stopped by hand
-  after 12 minutes on one thread and after 18 minutes on four, so the
-  fetcher's routed netlist is not proved.
+* fetch: the layout closed on the release RTL, with no DRC violation and
+  positive slack at both corners, but the equivalence check gave no answer.
+  On the earlier RTL it was stopped by hand after 12 minutes on one thread
+  and after 18 minutes on four. On the release RTL it ran on four threads
+  with the synthesis stages as hints and a wall budget of 24 minutes
+  (``EQ_WALL_S=1440``), and ended without an answer when the budget ran out.
+  It had found no relation between the registers of the two designs, and
+  2,080 registers of the RTL were still unknown after the reset. The
+  reference also holds unknown values where a read of a 25-word array in a
+  RAM wrapper (``alt_ram_1r1w``) can pass the array's end. The fetcher's
+  routed netlist is not proved.
 
 The other stores, the shell, the refinement cost parts from 16x16 on and the
 64x64 interpolation unit hold the same regfile macros. They, and the larger
