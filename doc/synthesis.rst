@@ -246,7 +246,7 @@ win_store32        -       -     -         -        -         -        -     -  
 win_store64        -       -     -         -        -         -        -     -        -  Not run          -        -  -
 shell              -       -     -         -        -         -        -     -        -  Not run          -        -  -
 tz8          112,857  13,929    52     387.5     29.0     690.5     17.6     0  115,736  Proved         7.1      2.2  Release
-tz16         193,441  23,730    55     177.7     40.4     592.0     19.5     0  198,352  Proved        16.4      2.9  Earlier
+tz16         193,118  23,655    55     277.1     52.6     601.1     23.5     0  198,034  Proved        11.4      2.9  Release
 interp8      195,543  26,437    46     390.1     64.6     793.5     25.5     0  207,442  Proved        11.7      2.8  Earlier
 tz32               -       -     -         -        -         -        -     -        -  Not run          -        -  -
 fme16              -       -     -         -        -         -        -     -        -  Not run          -        -  -
@@ -262,7 +262,7 @@ fme64              -       -     -         -        -         -        -     -  
 Every unit that routed has positive setup and hold slack at both corners,
 so no RTL path was changed for timing. Hold repair is a large share of the
 parts' cells. It added 26,487 buffers to the 8x8 TZ engine (73,285 cells
-from synthesis), 49,013 to the 16x16 one (117,365) and 23,189 to the 8x8
+from synthesis), 49,965 to the 16x16 one (117,544) and 23,189 to the 8x8
 interpolation unit (153,068).
 
 The register unit was proved by the stricter check, for every power-up of
