@@ -262,8 +262,8 @@ fme64              -       -     -         -        -         -        -     -  
 Every unit that routed has positive setup and hold slack at both corners,
 so no RTL path was changed for timing. Hold repair is a large share of the
 parts' cells. It added 26,487 buffers to the 8x8 TZ engine (73,285 cells
-from synthesis), 49,965 to the 16x16 one (117,544) and 23,189 to the 8x8
-interpolation unit (153,068).
+from synthesis) and 49,965 to the 16x16 one (117,544). On the earlier RTL
+it added 23,189 to the 8x8 interpolation unit (153,068).
 
 The register unit was proved by the stricter check, for every power-up of
 its registers without reset, before the check was changed. The fetcher's
