@@ -37,3 +37,9 @@ export GDS_ALLOW_EMPTY = fake.*
 
 # reset timing starts once placement has buffered the reset nets
 export PRE_CTS_TCL = $(LAYOUT_DIR)/time_resets.tcl
+
+# Pins take every track on the TZ engines from 32x32 on, because every second track of the die
+# edge gives fewer positions than their ports (13,716 at 32x32).
+ifneq ($(filter tz32 tz64,$(notdir $(WORK_HOME))),)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
