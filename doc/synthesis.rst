@@ -248,7 +248,7 @@ shell              -       -     -         -        -         -        -     -  
 tz8          112,857  13,929    52     387.5     29.0     690.5     17.6     0  115,736  Proved         7.1      2.2  Release
 tz16         193,118  23,655    55     277.1     52.6     601.1     23.5     0  198,034  Proved        11.4      2.9  Release
 interp8      195,543  26,437    46     390.1     64.6     793.5     25.5     0  207,442  Proved        11.7      2.8  Earlier
-tz32               -       -     -         -        -         -        -     -        -  Not run          -        -  -
+tz32         335,004  41,156    59     142.8     44.5     559.9     17.3     0  345,285  Proved        15.7      4.3  Release
 fme16              -       -     -         -        -         -        -     -        -  Not run          -        -  -
 fme8               -       -     -         -        -         -        -     -        -  Not run          -        -  -
 interp16           -       -     -         -        -         -        -     -        -  Not run          -        -  -
@@ -262,7 +262,8 @@ fme64              -       -     -         -        -         -        -     -  
 Every unit that routed has positive setup and hold slack at both corners,
 so no RTL path was changed for timing. Hold repair is a large share of the
 parts' cells. It added 26,487 buffers to the 8x8 TZ engine (73,285 cells
-from synthesis) and 49,965 to the 16x16 one (117,544). On the earlier RTL
+from synthesis), 49,965 to the 16x16 one (117,544) and 100,596 to the 32x32
+one (189,970). On the earlier RTL
 it added 23,189 to the 8x8 interpolation unit (153,068).
 
 The register unit was proved by the stricter check, for every power-up of
@@ -295,9 +296,17 @@ The units below did not close and are not tried again:
   RAM wrapper (``alt_ram_1r1w``) can pass the array's end. The fetcher's
   routed netlist is not proved.
 
+The first run of the 32x32 TZ engine stopped at pin placement, because its
+13,716 ports need more positions than every second track of the die edge
+gives. The layout config therefore places the pins of the 32x32 and 64x64
+engines on every track, and the row gives the second run.
+
 The other stores, the shell, the refinement cost parts from 16x16 on and the
 64x64 interpolation unit hold the same regfile macros. They, and the larger
 parts without macros, were not run in the time given to the layout runs.
+The 64x64 TZ engine, whose 32x32 counterpart took 16 minutes, did not fit in
+that time either. No interpolation or refinement cost part was laid out on
+the release RTL.
 
 Area by submodule
 -----------------
