@@ -229,7 +229,7 @@ run before the CTU controller and TZ engine changes, and have not been run
 again since.
 
 ===========  =======  ======  ====  ========  =======  ========  =======  ====  =======  ===========  =====  =======  =======
-Unit         Cells    Area    Util  WC setup  WC hold  BC setup  BC hold  DRC   Routed   Equivalence  Time   Peak  RTL
+Unit         Cells    Area    Util  WC setup  WC hold  BC setup  BC hold  DRC   Routed   Equivalence  Time   Peak     RTL
                       (um2)   (%)   (ps)      (ps)     (ps)      (ps)           nets                  (min)  (GB)
 ===========  =======  ======  ====  ========  =======  ========  =======  ====  =======  ===========  =====  =======  =======
 regs          10,020   1,370    43     305.0     38.4     583.1     36.9     0    9,464  Proved         2.7      0.4  Earlier
