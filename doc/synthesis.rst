@@ -232,7 +232,7 @@ again since.
 Unit         Cells    Area    Util  WC setup  WC hold  BC setup  BC hold  DRC   Routed   Equivalence  Time   Peak     RTL
                       (um2)   (%)   (ps)      (ps)     (ps)      (ps)           nets                  (min)  (GB)
 ===========  =======  ======  ====  ========  =======  ========  =======  ====  =======  ===========  =====  =======  =======
-regs          10,020   1,370    43     305.0     38.4     583.1     36.9     0    9,464  Proved         2.7      0.4  Earlier
+regs          10,020   1,370    43     305.0     38.4     583.1     36.9     0    9,464  Proved         1.8      0.4  Release
 ctu_ctrl      10,695   1,412    46     743.4     33.3     789.7     24.6     0   10,371  Proved         2.2      0.4  Release
 fetch         40,395   5,339    44     173.6     61.1    1168.5     32.5     0   39,428  Not proved    26.7      2.2  Release
 partition          -       -     -         -        -         -        -  1056        -  Proved         4.1      0.8  Earlier
@@ -266,8 +266,8 @@ from synthesis), 49,965 to the 16x16 one (117,544) and 100,596 to the 32x32
 one (189,970). On the earlier RTL
 it added 23,189 to the 8x8 interpolation unit (153,068).
 
-The register unit was proved by the stricter check, for every power-up of
-its registers without reset, before the check was changed. The fetcher's
+On the earlier RTL the register unit was also proved by the stricter check,
+for every power-up of its registers without reset. The fetcher's
 time includes its equivalence check up to the end of its budget, and the
 times of the two units that did not route are those of their second
 attempts.
