@@ -263,14 +263,13 @@ Every unit that routed has positive setup and hold slack at both corners,
 so no RTL path was changed for timing. Hold repair is a large share of the
 parts' cells. It added 26,487 buffers to the 8x8 TZ engine (73,285 cells
 from synthesis), 49,965 to the 16x16 one (117,544) and 100,596 to the 32x32
-one (189,970). On the earlier RTL
-it added 23,189 to the 8x8 interpolation unit (153,068).
+one (189,970). On the earlier RTL it added 23,189 to the 8x8 interpolation
+unit (153,068).
 
 On the earlier RTL the register unit was also proved by the stricter check,
-for every power-up of its registers without reset. The fetcher's
-time includes its equivalence check up to the end of its budget, and the
-times of the two units that did not route are those of their second
-attempts.
+for every power-up of its registers without reset. The fetcher's time
+includes its equivalence check up to the end of its budget, and the times of
+the two units that did not route are those of their second attempts.
 
 The units below did not close and are not tried again:
 
