@@ -215,58 +215,63 @@ not pair registers one to one, because synthesis removes registers that the
 reset leaves constant, and it proves that every run of the routed netlist is
 a run of the RTL, whose registers without reset may power up as suits. The
 stricter check, that the two agree for every power-up of those registers,
-fails on the CTU controller, where synthesis has replaced bits 101 and 102 of
-the fetch command register (``row0``), which has no reset, by constants.
+fails on the CTU controller of the release RTL, where synthesis has replaced
+bits 101 and 102 of the fetch command register (``row0``), which has no
+reset, by constants.
 
 Measured by ``make pnr-UNIT`` for each unit named, with four threads. Time
 is the wall time of synthesis, layout, check and equivalence together, and
 peak is the largest memory of any of those steps. Cells and area count
 standard cells and macros without fill and decoupling cells, and utilization
-is that area over the core.
+is that area over the core. The last column names the RTL that a unit was
+laid out from. Release rows were run on the release RTL. Earlier rows were
+run before the CTU controller and TZ engine changes, and have not been run
+again since.
 
-===========  =======  ======  ====  ========  =======  ========  =======  ====  =======  ===========  =====  =======
-Unit         Cells    Area    Util  WC setup  WC hold  BC setup  BC hold  DRC   Routed   Equivalence  Time   Peak
+===========  =======  ======  ====  ========  =======  ========  =======  ====  =======  ===========  =====  =======  =======
+Unit         Cells    Area    Util  WC setup  WC hold  BC setup  BC hold  DRC   Routed   Equivalence  Time   Peak     RTL
                       (um2)   (%)   (ps)      (ps)     (ps)      (ps)           nets                  (min)  (GB)
-===========  =======  ======  ====  ========  =======  ========  =======  ====  =======  ===========  =====  =======
-regs          10,020   1,370    43     305.0     38.4     583.1     36.9     0    9,464  Proved         2.7      0.4
-ctu_ctrl      10,691   1,402    46     671.6     32.8     785.0     25.0     0   10,367  Proved         1.6      0.4
-fetch         40,051   5,299    44     184.6     57.9    1166.5     32.2     0   39,079  Not proved    20.3      0.7
-partition          -       -     -         -        -         -        -  1056        -  Proved         4.1      0.8
-cur_store8         -       -     -         -        -         -        -  1132        -  Proved         4.2      0.6
-cur_store16        -       -     -         -        -         -        -     -        -  Not run          -        -
-cur_store32        -       -     -         -        -         -        -     -        -  Not run          -        -
-cur_store64        -       -     -         -        -         -        -     -        -  Not run          -        -
-win_store8         -       -     -         -        -         -        -     -        -  Not run          -        -
-win_store16        -       -     -         -        -         -        -     -        -  Not run          -        -
-win_store32        -       -     -         -        -         -        -     -        -  Not run          -        -
-win_store64        -       -     -         -        -         -        -     -        -  Not run          -        -
-shell              -       -     -         -        -         -        -     -        -  Not run          -        -
-tz8          117,252  14,429    53     293.9     35.7     573.1     17.4     0  120,103  Proved         6.7      2.1
-tz16         193,441  23,730    55     177.7     40.4     592.0     19.5     0  198,352  Proved        16.4      2.9
-interp8      195,543  26,437    46     390.1     64.6     793.5     25.5     0  207,442  Proved        11.7      2.8
-tz32               -       -     -         -        -         -        -     -        -  Not run          -        -
-fme16              -       -     -         -        -         -        -     -        -  Not run          -        -
-fme8               -       -     -         -        -         -        -     -        -  Not run          -        -
-interp16           -       -     -         -        -         -        -     -        -  Not run          -        -
-tz64               -       -     -         -        -         -        -     -        -  Not run          -        -
-fme32              -       -     -         -        -         -        -     -        -  Not run          -        -
-interp32           -       -     -         -        -         -        -     -        -  Not run          -        -
-interp64           -       -     -         -        -         -        -     -        -  Not run          -        -
-fme64              -       -     -         -        -         -        -     -        -  Not run          -        -
-===========  =======  ======  ====  ========  =======  ========  =======  ====  =======  ===========  =====  =======
+===========  =======  ======  ====  ========  =======  ========  =======  ====  =======  ===========  =====  =======  =======
+regs          10,020   1,370    43     305.0     38.4     583.1     36.9     0    9,464  Proved         1.8      0.4  Release
+ctu_ctrl      10,695   1,412    46     743.4     33.3     789.7     24.6     0   10,371  Proved         2.2      0.4  Release
+fetch         40,395   5,339    44     173.6     61.1    1168.5     32.5     0   39,428  Not proved    26.7      2.2  Release
+partition          -       -     -         -        -         -        -  1056        -  Proved         4.1      0.8  Earlier
+cur_store8         -       -     -         -        -         -        -  1132        -  Proved         4.2      0.6  Earlier
+cur_store16        -       -     -         -        -         -        -     -        -  Not run          -        -  -
+cur_store32        -       -     -         -        -         -        -     -        -  Not run          -        -  -
+cur_store64        -       -     -         -        -         -        -     -        -  Not run          -        -  -
+win_store8         -       -     -         -        -         -        -     -        -  Not run          -        -  -
+win_store16        -       -     -         -        -         -        -     -        -  Not run          -        -  -
+win_store32        -       -     -         -        -         -        -     -        -  Not run          -        -  -
+win_store64        -       -     -         -        -         -        -     -        -  Not run          -        -  -
+shell              -       -     -         -        -         -        -     -        -  Not run          -        -  -
+tz8          112,857  13,929    52     387.5     29.0     690.5     17.6     0  115,736  Proved         7.1      2.2  Release
+tz16         193,118  23,655    55     277.1     52.6     601.1     23.5     0  198,034  Proved        11.4      2.9  Release
+interp8      195,543  26,437    46     390.1     64.6     793.5     25.5     0  207,442  Proved        11.7      2.8  Earlier
+tz32         335,004  41,156    59     142.8     44.5     559.9     17.3     0  345,285  Proved        15.7      4.3  Release
+fme16              -       -     -         -        -         -        -     -        -  Not run          -        -  -
+fme8               -       -     -         -        -         -        -     -        -  Not run          -        -  -
+interp16           -       -     -         -        -         -        -     -        -  Not run          -        -  -
+tz64               -       -     -         -        -         -        -     -        -  Not run          -        -  -
+fme32              -       -     -         -        -         -        -     -        -  Not run          -        -  -
+interp32           -       -     -         -        -         -        -     -        -  Not run          -        -  -
+interp64           -       -     -         -        -         -        -     -        -  Not run          -        -  -
+fme64              -       -     -         -        -         -        -     -        -  Not run          -        -  -
+===========  =======  ======  ====  ========  =======  ========  =======  ====  =======  ===========  =====  =======  =======
 
 Every unit that routed has positive setup and hold slack at both corners,
 so no RTL path was changed for timing. Hold repair is a large share of the
-parts' cells. It added 27,912 buffers to the 8x8 TZ engine (75,035 cells
-from synthesis), 49,013 to the 16x16 one (117,365) and 23,189 to the 8x8
-interpolation unit (153,068).
+parts' cells. It added 26,487 buffers to the 8x8 TZ engine (73,285 cells
+from synthesis), 49,965 to the 16x16 one (117,544) and 100,596 to the 32x32
+one (189,970). On the earlier RTL it added 23,189 to the 8x8 interpolation
+unit (153,068).
 
-The register unit was proved by the stricter check, for every power-up of
-its registers without reset, before the check was changed. The fetcher's time includes its
-stopped equivalence check, and the times of the two units that did not route
-are those of their second attempts.
+On the earlier RTL the register unit was also proved by the stricter check,
+for every power-up of its registers without reset. The fetcher's time
+includes its equivalence check up to the end of its budget, and the times of
+the two units that did not route are those of their second attempts.
 
-The units below did not close, and each was stopped after two attempts:
+The units below did not close and are not tried again:
 
 * partition: the router ended with 915 DRC violations at a macro halo of
   6 um and 1,056 at 10 um. Every violation lies within 1 um of one of the
@@ -278,14 +283,29 @@ The units below did not close, and each was stopped after two attempts:
 * cur_store8: 3,108 violations at 6 um and 1,132 at 10 um, nearly all at
   its 24 regfile macros. The router names as the cause the wires over the
   macros and the supply straps that cross them.
-* fetch: the layout closed, with no DRC violation and positive slack at both
-  corners, but the equivalence check gave no answer. It was stopped by hand
-  after 12 minutes on one thread and after 18 minutes on four, so the
-  fetcher's routed netlist is not proved.
+* fetch: the layout closed on the release RTL, with no DRC violation and
+  positive slack at both corners, but the equivalence check gave no answer.
+  On the earlier RTL it was stopped by hand after 12 minutes on one thread
+  and after 18 minutes on four. On the release RTL it ran on four threads
+  with the synthesis stages as hints and a wall budget of 24 minutes
+  (``EQ_WALL_S=1440``), and ended without an answer when the budget ran out.
+  It had found no relation between the registers of the two designs, and
+  2,080 registers of the RTL were still unknown after the reset. The
+  reference also holds unknown values where a read of a 25-word array in a
+  RAM wrapper (``alt_ram_1r1w``) can pass the array's end. The fetcher's
+  routed netlist is not proved.
+
+The first run of the 32x32 TZ engine stopped at pin placement, because its
+13,716 ports need more positions than every second track of the die edge
+gives. The layout config therefore places the pins of the 32x32 and 64x64
+engines on every track, and the row gives the second run.
 
 The other stores, the shell, the refinement cost parts from 16x16 on and the
 64x64 interpolation unit hold the same regfile macros. They, and the larger
 parts without macros, were not run in the time given to the layout runs.
+The 64x64 TZ engine, whose 32x32 counterpart took 16 minutes, did not fit in
+that time either. No interpolation or refinement cost part was laid out on
+the release RTL.
 
 Area by submodule
 -----------------
