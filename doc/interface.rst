@@ -257,7 +257,7 @@ Case                                              Outcome
 push with the queue full                          PSLVERR, nothing queued, OVERFLOW set
 push in the cycle a descriptor leaves the queue   both take effect, QUEUE_FREE is exact afterwards
 STATUS read after a push                          counts the pushed descriptor unless it has left
-register write while CTUs are queued or in flight affects only descriptors pushed later
+register write with CTUs queued or in flight      affects only descriptors pushed later
 OP_Cx or DEBUG rewritten after a push             affects only descriptors pushed later
 CTRL.STOP set                                     no further descriptor leaves the queue, CTUs that
                                                   left it finish and stream out

@@ -377,32 +377,34 @@ run of its own, in the modes of the average and with the memory's random
 latency, and the scoreboard compares every record with the model. A clip's
 figure is printed by ``top_long_average_CLIP_8k`` and is not held to the limit.
 ``top_long_target_average_8k`` sums every row of every clip and fails above
-1,975. The figures below come from ``make test-long-8k`` on row 0 of every
-clip and on row 1 of ``pan10``, ``pan8``, ``mandel10`` and ``zoom10``. Row 1 of
-the other eight clips was not run. Over row 0 of the twelve clips the average
-is 1,825 cycles per CTU, and over both rows of the four clips it is 1,694. The
-CI column is ``top_target_average`` with the same build, in which ``pan8``,
-``mandel8``, ``flat8`` and ``mpan8`` run at 8 bits.
+1,975. Over rows 0 and 1 of the twelve clips it measured 1,805 cycles per CTU.
+That run was made before the release's refinement area change, which added
+about 30 cycles per CTU on the CI rows, and with clips generated before the
+generator forced ffmpeg's processor count to one, so ``noise10``, ``grain10``
+and the clips built from them held other random samples. It has not been run
+on the release. The CI column is ``top_target_average`` on the release, in
+which ``pan8``, ``mandel8``, ``flat8`` and ``mpan8`` run at 8 bits.
 
-==========  ===================  ===================  ===================
-Clip        CI, rows 0 and 1     7680 wide, row 0     7680 wide, row 1
-            (cycles per CTU)     (cycles per CTU)     (cycles per CTU)
-==========  ===================  ===================  ===================
-pan10       2,091                1,671                1,653
-pan8        2,035                1,666                1,769
-mandel10    2,458                1,846                1,855
-mandel8     2,400                no clip              no clip
-zoom10      2,236                1,525                1,569
-noise10     2,163                1,790                not run
-grain10     2,407                2,009                not run
-flat10      2,113                1,664                not run
-flat8       1,996                1,664                not run
-mpan10      2,567                2,067                not run
-mpan8       2,419                1,892                not run
-edge64      2,564                2,047                not run
-beyond64    2,593                2,057                not run
-all clips   2,326                1,825
-==========  ===================  ===================  ===================
+==========  ===================  ===================
+Clip        CI, rows 0 and 1     7680 wide, rows 0
+            (cycles per CTU)     and 1 (cycles per
+                                 CTU)
+==========  ===================  ===================
+pan10       1,978                1,657
+pan8        1,937                1,699
+mandel10    2,275                1,848
+mandel8     2,233                no clip
+zoom10      2,020                1,543
+noise10     2,038                1,714
+grain10     2,218                1,962
+flat10      1,942                1,611
+flat8       1,840                1,611
+mpan10      2,411                2,050
+mpan8       2,247                1,856
+edge64      2,362                2,051
+beyond64    2,392                2,055
+all clips   2,163                1,805
+==========  ===================  ===================
 
 Test plan
 ---------
@@ -813,8 +815,8 @@ Tasks                  Properties                                 Size          
                        set until a write of one clears it.
 ``tz_control_n*``      The charge of a PU never passes its cap,   ``N`` of 64, 32   prove, 1     ``alt_me_tz_engine_sva``:
                        and its evaluated count never passes its   and 8 (contexts                ``a_charge_within_cap``,
-                       charge. A PU takes at most ``1 + ceil((cap 1, 2 and 4),                   ``a_evaluated_within_charge``,
-                       - 1) / 16)`` passes.                       caps 1 to 240                  ``a_pass_bound``
+                       charge. A PU takes at most                 1, 2 and 4),                   ``a_evaluated_within_charge``,
+                       ``1 + ceil((cap - 1) / 16)`` passes.       caps 1 to 240                  ``a_pass_bound``
 ``tz_control_timing``  With neighbours that issue a pass within   one context       prove, 1     ``alt_me_tz_engine_sva``:
                        two cycles of its context becoming ready,  (``N`` = 64),                  ``a_cycle_bound``,
                        decide it 76 cycles after it starts and    caps 1 to 240                  ``a_ready_wait``,
