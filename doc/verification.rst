@@ -657,29 +657,32 @@ top_cover_errors       a row of three CTUs at 10 bits and one at 8 bits, with an
 Figures
 ~~~~~~~
 
-The figures below were measured by ``make coverage``, and the same figures by
-``make coverage-all``. Excluded points are left out of both counts.
+The figures below were measured by ``make coverage`` on the release, in the
+two-core CI run, with the exclusions of ``dv/coverage/exclusions.txt``
+applied to its data. Excluded points are left out of the counts.
 
 ==================  ==================  ====================================================
 Figure              Measured            Missed
 ==================  ==================  ====================================================
-Lines of ``rtl/``   2,003 of 2,003
+Lines of ``rtl/``   2,042 of 2,042
                     (100.0%)
-Branches of         751 of 752 (99.9%)  the partition's header state waiting for a header
+Branches of         791 of 792 (99.9%)  the partition's header state waiting for a header
 ``rtl/``                                push, which no test holds back
-Cover points        22 of 24            ``c_push_with_pop`` and ``c_tie_64``, which no test
-                                        reaches yet
+Cover points        24 of 24
 Covergroup bins     234 of 234, 1
                     excluded
 ==================  ==================  ====================================================
 
-``make coverage-all`` ran 102 runs, of which ``top_target_planted`` failed as
-its known issue lists, and the unit testbenches ``tz_engine`` and
-``tz_engine_n64`` failed under Verilator although they pass in the simulator.
-Neither of the two is in the list of ``make coverage``, which has 16 runs:
-14 top-level tests, among them the three cover tests, and the unit tests
+``make coverage`` has 18 runs: the top-level tests that the list in
+``dv/coverage/coverage.mk`` names, among them the three cover tests and the
+directed tests of the two cover points that had been missed
+(``top_push_pop`` and ``top_tie_64``), and the unit tests
 ``ctu_ctrl_one_engine`` and ``partition_16``, which each reach one branch that
-no top-level test reaches.
+no top-level test reaches. The list was chosen from the data of ``make
+coverage-all``, which runs every test of ``make test`` and is not part of CI.
+That target last ran before the release's changes to the CTU controller, the
+TZ engine and the refinement, when the TZ engine's unit testbenches still
+failed under Verilator, and it has not been run on the release.
 
 ``make coverage`` was timed on two cores of a shared eight-core machine
 (``taskset -c 0,1``), whose load average was 5 to 10 during the run. The

@@ -38,12 +38,10 @@ COV_ALL_RUNS := $(COV_TOP_TESTS) $(COV_FETCH_TESTS) $(addprefix fme_n,$(COV_FME_
 # The runs of make coverage reach every line, branch, cover point and bin that make
 # coverage-all reaches with every test. They were chosen from the data of each run of make
 # coverage-all, taking first the run that adds the most points a second of run time, and the
-# cover tests are always run. The directed tests of c_push_with_pop and c_tie_64 join the list
-# once they exist.
+# cover tests and the directed tests of c_push_with_pop and c_tie_64 are always run.
 COV_RUNS := top_caps top_partial_w200 top_partial_w216 top_queue_full top_r4_edge_walk \
 	top_random_modes top_reset_traffic top_shadow top_sizes_walk10_a top_sizes_walk8_b \
-	top_tiny_picture ctu_ctrl_one_engine partition_16 $(COVER_TESTS) \
-	$(filter top_push_pop top_tie_64,$(TOP_TESTS))
+	top_tiny_picture ctu_ctrl_one_engine partition_16 $(COVER_TESTS) top_push_pop top_tie_64
 
 COV_EMPTY :=
 COV_SPACE := $(COV_EMPTY) $(COV_EMPTY)
