@@ -27,15 +27,20 @@ Constraints
 Constraint                                 Value                 Reason
 =========================================  ====================  ===================================
 Clock ``clk``                              2,083 ps
-Input delay on every input but ``clk``     625 ps max, 60 ps     Budget of the neighbouring blocks,
-and ``rst_n``                              min                   which launch and capture on
-                                                                 ``clk``.
-Output delay on every output               625 ps max, -20 ps    As for the inputs.
-                                           min
-False path from ``rst_n``                                        The reset is asynchronous and
-                                                                 feeds only the reset
-                                                                 synchronizer, which retimes its
-                                                                 release.
+Latency of ``clk`` until clock tree        100 ps                An estimate of the tree's insertion
+synthesis                                                        delay. Ports count from the same
+                                                                 clock, so it moves ports and
+                                                                 registers alike.
+Reference of every port delay              The clock at the      The neighbouring units hang on the
+                                           clock pin of one      same tree, so their registers are
+                                           register              clocked with this unit's, at each
+                                                                 corner.
+Input delay on every input but ``clk``     625 ps max, 35 ps     Budget of the neighbouring units,
+                                           min                   and the clock-to-output delay of
+                                                                 their registers at the fast corner.
+Output delay on every output               625 ps max, -10 ps    Budget of the neighbouring units,
+                                           min                   and a hold time under 10 ps at
+                                                                 their registers.
 False path to the asynchronous pins of                           The reset nets are unbuffered
 registers, until clock tree synthesis                            until placement. The layout
                                                                  removes the exception before
@@ -43,9 +48,20 @@ registers, until clock tree synthesis                            until placement
                                                                  and removal are signed off.
 =========================================  ====================  ===================================
 
-These are the only timing exceptions. Every unit is constrained by the same
-file, so its ports get the block's budgets, as if each neighbouring unit took
-625 ps of the period.
+That false path is the only timing exception. Every unit is constrained by
+the same file, so its ports get the block's budgets, as if each neighbouring
+unit took 625 ps of the period. ``rst_n`` is timed like any other input. In a
+unit it is the output of the block's reset synchronizer, a register on
+``clk``, so each unit's layout signs off the release of its reset. At the
+block's port it reaches only the synchronizer.
+
+Until the release, the port delays counted from the ideal clock, with a
+minimum input delay of 60 ps and a minimum output delay of -20 ps, and
+``rst_n`` was a false path. After clock tree synthesis a unit's registers are
+clocked one insertion delay later than that ideal clock, while the
+neighbouring unit that launches an input sits on the same tree, so hold
+repair padded every input bit. The layout tables give the hold buffers of
+each unit under both constraint files.
 
 Units
 -----
@@ -793,11 +809,12 @@ synchronizer, a register on ``clk``, so each unit's layout signs off the
 release of its reset (recovery and removal). At the block's port it reaches
 only the synchronizer.
 
-The motion-estimation block counts its port delays from the ideal clock,
-with a 60 ps minimum input delay. Once the tree is built, its registers are
-clocked later than that by the tree's insertion delay, and hold repair pads
-the inputs to make up the difference. The coder's port delays follow the
-tree instead. A virtual clock with a fixed source latency was tried first,
+The motion-estimation block's release constraints counted its port delays
+from the ideal clock, with a 60 ps minimum input delay. Once the tree is
+built, its registers are clocked later than that by the tree's insertion
+delay, and hold repair pads the inputs to make up the difference. The coder's
+port delays follow the tree instead, and the motion-estimation block now
+takes the same style. A virtual clock with a fixed source latency was tried first,
 and does not follow the tree from corner to corner. Its register unit, laid
 out with a latency of 150 ps, got a tree of 150 ps at the slow corner and
 64 ps at the fast one, and hold repair then padded the outputs at the fast
@@ -808,7 +825,7 @@ each constraint file, on the RTL of commit ``34baba1``).
 Port delays counted from                                  Hold buffers  Tree at WC
 ========================================================  ============  ===========
 The clock at one register (``syn/alt_cabac.sdc``)                    0  70 ps
-The ideal clock (``syn/alt_me.sdc``)                                 5  70 ps
+The ideal clock (release ``syn/alt_me.sdc``)                        5  70 ps
 A virtual clock with a source latency of 150 ps                     71  150 ps
 ========================================================  ============  ===========
 

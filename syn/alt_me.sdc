@@ -1,17 +1,30 @@
 set clock_period 2083
-set data_inputs [get_ports -filter "direction == input && name != clk && name != rst_n" *]
+set clock_insertion 100
+set data_inputs [get_ports -filter "direction == input && name != clk" *]
 set data_outputs [all_outputs]
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
-# port budgets against the neighbouring blocks, which launch and capture on clk
-set_input_delay -clock clk -max 625 $data_inputs
-set_input_delay -clock clk -min 60 $data_inputs
-set_output_delay -clock clk -max 625 $data_outputs
-set_output_delay -clock clk -min -20 $data_outputs
+# the tree's insertion delay, until the tree is built
+set_clock_latency $clock_insertion [get_clocks clk]
 
-# rst_n is asynchronous to clk and feeds only the reset synchronizer, which retimes its release
-set_false_path -from [get_ports rst_n]
+# The neighbouring units hang on the same clock tree, so port delays count from the clock's
+# arrival at one of this unit's registers, at each corner. Counted from the ideal clock, every
+# input would reach its registers before their clock does and would be padded by hold repair.
+set reference_pin [lindex [all_registers -clock_pins] 0]
+
+# port budgets against the neighbouring units
+set_input_delay -clock clk -reference_pin $reference_pin -max 625 $data_inputs
+set_output_delay -clock clk -reference_pin $reference_pin -max 625 $data_outputs
+
+# A neighbouring register launches no earlier than its clock-to-output delay at the fast corner
+# (35 ps), and captures with a hold time under 10 ps.
+set_input_delay -clock clk -reference_pin $reference_pin -min 35 $data_inputs
+set_output_delay -clock clk -reference_pin $reference_pin -min -10 $data_outputs
+
+# A unit takes rst_n from the block's reset synchronizer, a register on clk, so its release is
+# timed like any input. At the block's port rst_n reaches only that synchronizer, which needs no
+# budget but meets this one.
 
 # The reset nets are unbuffered until placement, so before then only data pins are timed. The
 # layout removes this exception ahead of clock tree synthesis, so recovery and removal are signed off.
