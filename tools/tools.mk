@@ -134,7 +134,7 @@ endef
 # synthesized netlist. The flow is given the netlist and the constraints as its synthesis
 # results, so it starts at the floorplan. Every unit is laid out in table order but those with
 # a layout marker: the clusters marked layout:parts, which are laid out as the rows that name
-# them in part:, and the blocks marked layout:units, which are laid out as their unit rows.
+# them in part:, and the unit rows marked layout:block, whose block is laid out whole.
 PNR_UNITS ?= $(foreach row,$(SYNTH_UNIT_ROWS),$\
 	$(if $(findstring $(comma)layout:,$(row)),,$(call synth_unit_name,$(row))))
 PNR_JOBS ?= $(SIM_JOBS)
