@@ -769,12 +769,10 @@ and ``make synth SYNTH_UNITS="cabac cabac_bac"`` builds the units named. The
 coder has no memory macro, because none of its arrays goes through the RAM
 wrapper.
 
-The whole coder has about 168,000 cells, past the 40,000 cells up to which a
-block is laid out whole, so it is laid out unit by unit from the same config
-and constraint file. Its row is marked ``layout:units``, and ``make pnr`` lays
-out its unit rows in table order. A layout of the whole coder fits the build
-machine (under 40 minutes and 7 GB), but its equivalence check gave no
-answer (see Layout). The shell is the top level with the eight units as black
+The whole coder has about 168,000 cells and its layout fits the build
+machine (under 40 minutes and 7 GB), so ``make pnr`` lays it out whole, from
+the same config as the motion-estimation block. Its unit rows are marked
+``layout:block`` and are laid out only when named (``make pnr-UNIT``). The shell is the top level with the eight units as black
 boxes. It holds the reset synchronizer, the two bin queues in front of the
 merge unit and the gating of the input streams after reset.
 
