@@ -242,40 +242,43 @@ is the wall time of synthesis, layout, check and equivalence together, and
 peak is the largest memory of any of those steps. Cells and area count
 standard cells and macros without fill and decoupling cells, and utilization
 is that area over the core. The last column names the RTL that a unit was
-laid out from. Release rows were run on the release RTL. Earlier rows were
-run before the CTU controller and TZ engine changes, and have not been run
-again since.
+laid out from. Release rows were run on the release RTL and Earlier rows
+before the CTU controller and TZ engine changes, both under the release
+constraints, which counted port delays from the ideal clock. A row that names
+a commit was run on that commit under the constraints above. Hold buffers are
+those that clock tree synthesis and global routing inserted, and tree is the
+insertion delay of the clock tree at the slow corner.
 
-===========  =======  ======  ====  ========  =======  ========  =======  ====  =======  ===========  =====  =======  =======
-Unit         Cells    Area    Util  WC setup  WC hold  BC setup  BC hold  DRC   Routed   Equivalence  Time   Peak     RTL
-                      (um2)   (%)   (ps)      (ps)     (ps)      (ps)           nets                  (min)  (GB)
-===========  =======  ======  ====  ========  =======  ========  =======  ====  =======  ===========  =====  =======  =======
-regs          10,020   1,370    43     305.0     38.4     583.1     36.9     0    9,464  Proved         1.8      0.4  Release
-ctu_ctrl      10,695   1,412    46     743.4     33.3     789.7     24.6     0   10,371  Proved         2.2      0.4  Release
-fetch         40,395   5,339    44     173.6     61.1    1168.5     32.5     0   39,428  Not proved    26.7      2.2  Release
-partition          -       -     -         -        -         -        -  1056        -  Proved         4.1      0.8  Earlier
-cur_store8         -       -     -         -        -         -        -  1132        -  Proved         4.2      0.6  Earlier
-cur_store16        -       -     -         -        -         -        -     -        -  Not run          -        -  -
-cur_store32        -       -     -         -        -         -        -     -        -  Not run          -        -  -
-cur_store64        -       -     -         -        -         -        -     -        -  Not run          -        -  -
-win_store8         -       -     -         -        -         -        -     -        -  Not run          -        -  -
-win_store16        -       -     -         -        -         -        -     -        -  Not run          -        -  -
-win_store32        -       -     -         -        -         -        -     -        -  Not run          -        -  -
-win_store64        -       -     -         -        -         -        -     -        -  Not run          -        -  -
-shell              -       -     -         -        -         -        -     -        -  Not run          -        -  -
-tz8          112,857  13,929    52     387.5     29.0     690.5     17.6     0  115,736  Proved         7.1      2.2  Release
-tz16         193,118  23,655    55     277.1     52.6     601.1     23.5     0  198,034  Proved        11.4      2.9  Release
-interp8      195,543  26,437    46     390.1     64.6     793.5     25.5     0  207,442  Proved        11.7      2.8  Earlier
-tz32         335,004  41,156    59     142.8     44.5     559.9     17.3     0  345,285  Proved        15.7      4.3  Release
-fme16              -       -     -         -        -         -        -     -        -  Not run          -        -  -
-fme8               -       -     -         -        -         -        -     -        -  Not run          -        -  -
-interp16           -       -     -         -        -         -        -     -        -  Not run          -        -  -
-tz64               -       -     -         -        -         -        -     -        -  Not run          -        -  -
-fme32              -       -     -         -        -         -        -     -        -  Not run          -        -  -
-interp32           -       -     -         -        -         -        -     -        -  Not run          -        -  -
-interp64           -       -     -         -        -         -        -     -        -  Not run          -        -  -
-fme64              -       -     -         -        -         -        -     -        -  Not run          -        -  -
-===========  =======  ======  ====  ========  =======  ========  =======  ====  =======  ===========  =====  =======  =======
+===========  =======  ======  ====  ========  =======  ========  =======  =======  ====  =======  ===========  =====  ====  ====  =======
+Unit         Cells    Area    Util  WC setup  WC hold  BC setup  BC hold  Hold     DRC   Routed   Equivalence  Time   Peak  Tree  RTL
+                      (um2)   (%)   (ps)      (ps)     (ps)      (ps)     buffers        nets                  (min)  (GB)  (ps)
+===========  =======  ======  ====  ========  =======  ========  =======  =======  ====  =======  ===========  =====  ====  ====  =======
+regs          10,020   1,370    43     305.0     38.4     583.1     36.9        -     0    9,464  Proved         1.8   0.4  -     Release
+ctu_ctrl      10,695   1,412    46     743.4     33.3     789.7     24.6        -     0   10,371  Proved         2.2   0.4  -     Release
+fetch         40,395   5,339    44     173.6     61.1    1168.5     32.5        -     0   39,428  Not proved    26.7   2.2  -     Release
+partition          -       -     -         -        -         -        -        -  1056        -  Proved         4.1   0.8  -     Earlier
+cur_store8         -       -     -         -        -         -        -        -  1132        -  Proved         4.2   0.6  -     Earlier
+cur_store16        -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
+cur_store32        -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
+cur_store64        -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
+win_store8         -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
+win_store16        -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
+win_store32        -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
+win_store64        -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
+shell              -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
+tz8          112,857  13,929    52     387.5     29.0     690.5     17.6   26,487     0  115,736  Proved         7.1   2.2  -     Release
+tz16         193,118  23,655    55     277.1     52.6     601.1     23.5   49,965     0  198,034  Proved        11.4   2.9  -     Release
+interp8      195,543  26,437    46     390.1     64.6     793.5     25.5   23,189     0  207,442  Proved        11.7   2.8  -     Earlier
+tz32         335,004  41,156    59     142.8     44.5     559.9     17.3  100,596     0  345,285  Proved        15.7   4.3  -     Release
+fme16              -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
+fme8               -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
+interp16           -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
+tz64               -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
+fme32              -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
+interp32           -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
+interp64           -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
+fme64              -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
+===========  =======  ======  ====  ========  =======  ========  =======  =======  ====  =======  ===========  =====  ====  ====  =======
 
 Every unit that routed has positive setup and hold slack at both corners,
 so no RTL path was changed for timing. Hold repair is a large share of the
