@@ -28,12 +28,14 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 # A test top with regfile macros routed clean with a halo of 6 um around each macro and not
-# with 2 um. The platform's 10 um did no better here: the partition comparator ended with 915
-# router DRC violations at 6 um and 1,056 at 10 um, all at the regfile macros.
+# with 2 um.
 export MACRO_PLACE_HALO = 6 6
 
 # the fake memories have no layout
 export GDS_ALLOW_EMPTY = fake.*
+
+# vias kept off the regfile macros' pins
+export POST_PDN_TCL = $(LAYOUT_DIR)/macro_vias.tcl
 
 # reset timing starts once placement has buffered the reset nets
 export PRE_CTS_TCL = $(LAYOUT_DIR)/time_resets.tcl

@@ -1,0 +1,31 @@
+# A via dropped from the layer above onto a regfile macro's pins, which sit on every second
+# track beside the macro's own supply bars, breaks the spacing to the neighbouring pins and
+# bars, and the router cannot repair it. The cut layer above the pins is therefore blocked over
+# each such macro once the supply grid has its vias, so the router reaches the pins on their own
+# layer from outside the macro.
+set block [ord::get_db_block]
+
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {![$master isBlock] || ![string match fakeregfile_* [$master getName]]} {
+    continue
+  }
+
+  set pin_layers {}
+  foreach mterm [$master getMTerms] {
+    if {[$mterm getSigType] ne "SIGNAL"} {
+      continue
+    }
+    foreach mpin [$mterm getMPins] {
+      foreach box [$mpin getGeometry] {
+        lappend pin_layers [$box getTechLayer]
+      }
+    }
+  }
+
+  set box [$inst getBBox]
+  foreach layer [lsort -unique $pin_layers] {
+    odb::dbObstruction_create $block [$layer getUpperLayer] \
+      [$box xMin] [$box yMin] [$box xMax] [$box yMax]
+  }
+}
