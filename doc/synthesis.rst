@@ -253,14 +253,14 @@ insertion delay of the clock tree at the slow corner.
 Unit         Cells    Area    Util  WC setup  WC hold  BC setup  BC hold  Hold     DRC   Routed   Equivalence  Time   Peak  Tree  RTL
                       (um2)   (%)   (ps)      (ps)     (ps)      (ps)     buffers        nets                  (min)  (GB)  (ps)
 ===========  =======  ======  ====  ========  =======  ========  =======  =======  ====  =======  ===========  =====  ====  ====  =======
-regs          10,020   1,370    43     305.0     38.4     583.1     36.9        -     0    9,464  Proved         1.8   0.4  -     Release
-ctu_ctrl      10,695   1,412    46     743.4     33.3     789.7     24.6        -     0   10,371  Proved         2.2   0.4  -     Release
+regs           9,910   1,364    43     315.1     52.9     579.3     37.3        2     0    9,354  Proved         2.8   0.4  116   051a3fd
+ctu_ctrl      10,140   1,356    44     732.2     47.3     784.6     31.9        1     0    9,816  Proved         3.3   0.4  139   051a3fd
 fetch         40,395   5,339    44     173.6     61.1    1168.5     32.5        -     0   39,428  Not proved    26.7   2.2  -     Release
-partition          -       -     -         -        -         -        -        -  1056        -  Proved         4.1   0.8  -     Earlier
-cur_store8         -       -     -         -        -         -        -        -  1132        -  Proved         4.2   0.6  -     Earlier
-cur_store16        -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
-cur_store32        -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
-cur_store64        -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
+partition     33,106   6,679    42     443.3     31.8     779.9     28.5        0     0   31,905  Proved         5.1   0.7  288   051a3fd
+cur_store8     9,974   7,292    42     955.0     27.9    1185.2     18.9       94     0    5,978  Proved         2.9   0.5  204   051a3fd
+cur_store16   10,287   7,357    42     938.9     34.0    1176.8     15.6       98     0    6,469  Proved         3.2   0.5  174   051a3fd
+cur_store32   12,356   7,521    42     868.5     27.5    1153.3     14.6       20     0    7,424  Proved         3.6   0.5  203   051a3fd
+cur_store64   32,239  15,133    43     776.8     36.1    1079.0     21.3      169     0   21,601  Proved         4.6   0.9  371   051a3fd
 win_store8         -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
 win_store16        -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
 win_store32        -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
@@ -289,21 +289,61 @@ unit (153,068).
 
 On the earlier RTL the register unit was also proved by the stricter check,
 for every power-up of its registers without reset. The fetcher's time
-includes its equivalence check up to the end of its budget, and the times of
-the two units that did not route are those of their second attempts.
+includes its equivalence check up to the end of its budget.
 
-The units below did not close and are not tried again:
+The register unit, the CTU controller, the partition comparator and the
+stores were laid out with two threads. With the release constraint file
+given to ``make pnr-regs`` and ``make pnr-ctu_ctrl`` as ``SYNTH_SDC``, on the
+same commit, hold repair added 70 buffers to the register unit and 600 to
+the CTU controller, against 2 and 1 under the constraints above.
 
-* partition: the router ended with 915 DRC violations at a macro halo of
-  6 um and 1,056 at 10 um. Every violation lies within 1 um of one of the
-  unit's eight regfile macros, nearly all on metal 4. The router stopped
-  when the count no longer fell at fixed shapes (obstructions, supply
-  straps and pins). The final report keeps no parasitics of a layout with
-  shorts, so the unit has no slack figures. Its routed netlist was proved
-  equal to its RTL both times.
-* cur_store8: 3,108 violations at 6 um and 1,132 at 10 um, nearly all at
-  its 24 regfile macros. The router names as the cause the wires over the
-  macros and the supply straps that cross them.
+On the release RTL the partition comparator and cur_store8 did not route
+clean. At a macro halo of 6 um the router ended with 915 and 3,108 DRC
+violations, and at 10 um with 1,056 and 1,132, nearly all beside their
+regfile macros. The cause was found on cur_store8 at commit ``051a3fd``,
+whose layout ended with 4,498 violations at 6 um. Of these, 4,394 lie within
+1 um of the pin edge of a macro, and 3,309 of those have a supply net as the
+second shape. By layer, 3,651 are spacing, end-of-line and short violations
+on metal 4, 345 on metal 5, and 338 are cut spacing on via 4.
+
+A regfile macro has its signal pins in one column of 24 nm squares of metal
+4 along one edge, on every second track, and in the 128x64 macro of the
+stores its own metal 4 supply bars end 24 nm inside the pins. The macro
+placer sets a macro at any position. Where a metal 5 track ran within 10 nm
+of the centre of a macro's pin column, the router dropped a via from that
+track onto the pins. Those vias and their metal 4 landings broke the spacing
+to the neighbouring pins and to the supply bars, which the router cannot
+move. The 12 macros placed so had 271 to 391 violations each, and the 12
+whose pin column lay 11 to 18 nm from a track had 10 to 69.
+
+The first row below is ``make pnr-cur_store8``. The others are the same
+layout, from the same netlist and config, run to the end of detailed routing
+with the change made by a hook.
+
+=========================================================  ==========
+cur_store8 at a halo of 6 um                               Violations
+=========================================================  ==========
+Macros as placed                                                4,498
+Each macro moved by up to 15 nm, so that its pin column           359
+lies midway between two metal 5 tracks
+Via 4 blocked over each macro before the supply grid       No layout
+Via 4 blocked over each macro after the supply grid                 0
+=========================================================  ==========
+
+Once the macros were moved, the violations left came from vias dropped from
+metal 5 tracks over the macro, just inside the pin column, whose landings
+reached the supply bars. Via 4 blocked before the supply grid is built leaves
+the grid no way to join the macros' bars to the metal 5 straps that cross
+them, and that step failed. The layout config therefore blocks the cut layer
+above the pins over every regfile macro once the supply grid has its vias
+(``syn/macro_vias.tcl``), so the router reaches each pin on metal 4 from
+outside the macro, and the macros stay where the placer sets them. With it
+the partition comparator and every store routed with no violation at a halo
+of 6 um. The floorplan of the test top that routed clean at 6 um was not
+kept, so whether its pins lay off the metal 5 tracks is not known.
+
+The unit below did not close and is not tried again:
+
 * fetch: the layout closed on the release RTL, with no DRC violation and
   positive slack at both corners, but the equivalence check gave no answer.
   On the earlier RTL it was stopped by hand after 12 minutes on one thread
