@@ -261,8 +261,8 @@ cur_store8     9,974   7,292    42     955.0     27.9    1185.2     18.9       9
 cur_store16   10,287   7,357    42     938.9     34.0    1176.8     15.6       98     0    6,469  Proved         3.2   0.5  174   051a3fd
 cur_store32   12,356   7,521    42     868.5     27.5    1153.3     14.6       20     0    7,424  Proved         3.6   0.5  203   051a3fd
 cur_store64   32,239  15,133    43     776.8     36.1    1079.0     21.3      169     0   21,601  Proved         4.6   0.9  371   051a3fd
-win_store8         -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
-win_store16        -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
+win_store8   104,578  61,412    42     858.7     47.2    1124.5     21.4       20     0   68,932  Proved        19.2   2.7  389   051a3fd
+win_store16   99,774  48,777    42    1010.9     36.3    1200.5     20.4       16     0   72,065  Proved        15.3   2.5  357   051a3fd
 win_store32        -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
 win_store64        -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
 shell              -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
