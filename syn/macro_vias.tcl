@@ -1,8 +1,8 @@
-# A via dropped from the layer above onto a regfile macro's pins, which sit on every second
-# track beside the macro's own supply bars, breaks the spacing to the neighbouring pins and
-# bars, and the router cannot repair it. The cut layer above the pins is therefore blocked over
-# each such macro once the supply grid has its vias, so the router reaches the pins on their own
-# layer from outside the macro.
+# Where a track of the layer above crosses a regfile macro's pins, the router drops vias onto
+# them, and those vias break the spacing to the neighbouring pins, which sit on every second
+# track, and to the macro's own supply bars, which it cannot repair. The cut layer above the
+# pins is therefore blocked over each such macro once the supply grid has its vias, so the
+# router reaches the pins on their own layer from outside the macro.
 set block [ord::get_db_block]
 
 foreach inst [$block getInsts] {
