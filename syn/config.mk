@@ -34,6 +34,13 @@ export MACRO_PLACE_HALO = 6 6
 # the fake memories have no layout
 export GDS_ALLOW_EMPTY = fake.*
 
+# The macro placer leaves pockets of rows between the staggered macros of the 64x64 window
+# store that no metal 5 strap of the supply grid reaches, so rows keep 4 um from its macros.
+ifneq ($(filter win_store64,$(notdir $(WORK_HOME))),)
+export MACRO_ROWS_HALO_X = 4
+export MACRO_ROWS_HALO_Y = 4
+endif
+
 # vias kept off the regfile macros' pins
 export POST_PDN_TCL = $(LAYOUT_DIR)/macro_vias.tcl
 
