@@ -263,8 +263,8 @@ cur_store32   12,356   7,521    42     868.5     27.5    1153.3     14.6       2
 cur_store64   32,239  15,133    43     776.8     36.1    1079.0     21.3      169     0   21,601  Proved         4.6   0.9  371   051a3fd
 win_store8   104,578  61,412    42     858.7     47.2    1124.5     21.4       20     0   68,932  Proved        19.2   2.7  389   051a3fd
 win_store16   99,774  48,777    42    1010.9     36.3    1200.5     20.4       16     0   72,065  Proved        15.3   2.5  357   051a3fd
-win_store32        -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
-win_store64        -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
+win_store32  249,400  97,982    43     695.1     44.1    1028.5     27.8      559     0  191,462  Proved        31.1   4.0  626   051a3fd
+win_store64  270,824  104616    43     561.8     27.5     959.1     24.1    6,816     0  266,650  Proved        33.7   5.2  750   051a3fd
 shell              -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
 tz8          112,857  13,929    52     387.5     29.0     690.5     17.6   26,487     0  115,736  Proved         7.1   2.2  -     Release
 tz16         193,118  23,655    55     277.1     52.6     601.1     23.5   49,965     0  198,034  Proved        11.4   2.9  -     Release
@@ -361,8 +361,13 @@ The first run of the 32x32 TZ engine stopped at pin placement, because its
 gives. The layout config therefore places the pins of the 32x32 and 64x64
 engines on every track, and the row gives the second run.
 
-The other stores, the shell, the refinement cost parts from 16x16 on and the
-64x64 interpolation unit hold the same regfile macros. They, and the larger
+The first run of win_store64 stopped at the supply grid, which found two
+pockets of rows between its staggered macros (2.8 by 1.1 um and 1.6 by
+1.1 um) that no metal 5 strap reached. The layout config therefore keeps the
+rows of that unit 4 um from its macros, and the row gives the second run.
+
+The shell, the refinement cost parts from 16x16 on and the 64x64
+interpolation unit hold the same regfile macros. They, and the larger
 parts without macros, were not run in the time given to the layout runs.
 The 64x64 TZ engine, whose 32x32 counterpart took 16 minutes, did not fit in
 that time either. No interpolation or refinement cost part was laid out on
