@@ -146,6 +146,21 @@ pnr_flow = env -u MAKEFLAGS -u MAKELEVEL make --no-print-directory -f $$FLOW_HOM
 	OPENROAD_EXE=$$(command -v laypnr)
 pnr_usage = /usr/bin/time -a -o $(PNR_DIR)/$(1)/usage.txt -f "$(2) %e s %M KB"
 
+# A unit with black boxes is laid out as its own logic, in which every net between that logic
+# and a box is a port, and its routed logic is put back among the boxes for the equivalence
+# check. The reference's box file gives the boxes' pins.
+pnr_netlist = $(if $(call synth_unit_boxes,$(1)),$(PNR_DIR)/$(1)/logic/netlist.v,$(SYNTH_DIR)/$(1)/netlist.v)
+
+# $(call pnr_reference,UNIT,FOLDER) writes the reference of the equivalence check into FOLDER
+define pnr_reference
+set -f; libs=$$(call layout_variable,WC_LIB_FILES); \
+	gatesyn ref --top $(word 2,$(call synth_unit_row,$(1))) -D $(SYNTH_DEFINE) \
+		$(addprefix -G ,$(call synth_unit_parameters,$(1))) \
+		$(addprefix --blackbox ,$(call synth_unit_boxes,$(1))) \
+		-F $(call synth_unit_list,$(1)) $$$$(printf -- '--lib %s ' $$$$libs) \
+		-o $(2)/reference.v --findings $(2)/reference.found
+endef
+
 # $(call pnr_unit,UNIT) synthesizes one unit, lays it out, checks the routed layout at both
 # corners and proves the routed netlist equal to the RTL. Each step that fails is noted and the
 # next one still runs, and the summary at the end fails on a missing or failing report.
@@ -156,10 +171,18 @@ pnr-$(1):
 	@$(call pnr_usage,$(1),synthesis) $(MAKE) --no-print-directory synth-$(1) || \
 		echo "synthesis failed" >> $(PNR_DIR)/$(1)/failed.txt
 	@echo "pnr $(1)"
-	@cp $(SYNTH_DIR)/$(1)/netlist.v $(call pnr_results,$(1))/1_2_yosys.v || true
+	$(if $(call synth_unit_boxes,$(1)),@mkdir -p $(PNR_DIR)/$(1)/logic && \
+		{ $(call pnr_reference,$(1),$(PNR_DIR)/$(1)/logic) > $(PNR_DIR)/$(1)/logic/split.log 2>&1 && \
+		python3 syn/shell_netlist.py split --netlist $(SYNTH_DIR)/$(1)/netlist.v \
+			--boxes $(PNR_DIR)/$(1)/logic/reference.v.boxes \
+			$(addprefix --box ,$(call synth_unit_boxes,$(1))) \
+			--logic $(PNR_DIR)/$(1)/logic/netlist.v --map $(PNR_DIR)/$(1)/logic/boxes.json \
+			>> $(PNR_DIR)/$(1)/logic/split.log 2>&1 || \
+		{ echo "box split failed" >> $(PNR_DIR)/$(1)/failed.txt; tail -n 5 $(PNR_DIR)/$(1)/logic/split.log; }; })
+	@cp $(call pnr_netlist,$(1)) $(call pnr_results,$(1))/1_2_yosys.v || true
 	@cp $(call synth_unit_sdc,$(1)) $(call pnr_results,$(1))/1_2_yosys.sdc
 	@$(call pnr_usage,$(1),layout) $$(call pnr_flow,$(1)) NUM_CORES=$(PNR_JOBS) \
-		SYNTH_NETLIST_FILES=$(ROOT)/$(SYNTH_DIR)/$(1)/netlist.v \
+		SYNTH_NETLIST_FILES=$(ROOT)/$(call pnr_netlist,$(1)) \
 		-o $(ROOT)/$(call pnr_results,$(1))/1_2_yosys.v \
 		-o $(ROOT)/$(call pnr_results,$(1))/1_2_yosys.sdc finish > $(PNR_DIR)/$(1)/layout.log 2>&1 || \
 		{ echo "layout failed" >> $(PNR_DIR)/$(1)/failed.txt; tail -n 20 $(PNR_DIR)/$(1)/layout.log; }
@@ -181,14 +204,12 @@ pnr-$(1):
 .PHONY: eq-$(1)
 eq-$(1):
 	@rm -rf $(PNR_DIR)/$(1)/eq && mkdir -p $(PNR_DIR)/$(1)/eq/in
-	@cp $(call pnr_results,$(1))/6_final.v $(PNR_DIR)/$(1)/eq/in/netlist.v
+	$(if $(call synth_unit_boxes,$(1)),@python3 syn/shell_netlist.py join \
+		--routed $(call pnr_results,$(1))/6_final.v --map $(PNR_DIR)/$(1)/logic/boxes.json \
+		--output $(PNR_DIR)/$(1)/eq/in/netlist.v,@cp $(call pnr_results,$(1))/6_final.v $(PNR_DIR)/$(1)/eq/in/netlist.v)
 	@cp -r $(SYNTH_DIR)/$(1)/stages $(PNR_DIR)/$(1)/eq/in/stages
-	@set -f; libs=$$(call layout_variable,WC_LIB_FILES); \
-	gatesyn ref --top $(word 2,$(call synth_unit_row,$(1))) -D $(SYNTH_DEFINE) \
-		$(addprefix -G ,$(call synth_unit_parameters,$(1))) \
-		$(addprefix --blackbox ,$(call synth_unit_boxes,$(1))) \
-		-F $(call synth_unit_list,$(1)) $$$$(printf -- '--lib %s ' $$$$libs) \
-		-o $(PNR_DIR)/$(1)/eq/in/reference.v --findings $(PNR_DIR)/$(1)/eq/reference.found; \
+	@$(call pnr_reference,$(1),$(PNR_DIR)/$(1)/eq/in); \
+	mv $(PNR_DIR)/$(1)/eq/in/reference.found $(PNR_DIR)/$(1)/eq/reference.found; \
 	{ echo "input_paths:"; \
 	echo "  - ['in/reference.v', 'in/reference.v.boxes']"; \
 	echo "  - ['in/netlist.v', 'in/reference.v.boxes']"; \
