@@ -3,8 +3,8 @@
 
 split writes the netlist's own logic as a module of the same name, in which every net that
 joins that logic to a black box is a port, and a map of the boxes. join reads the routed logic
-and the map and writes the whole netlist again, the boxes connected as before, for the
-equivalence check.
+and the map and writes the whole netlist again as one module, the boxes connected as before,
+for the equivalence check.
 """
 
 import argparse
@@ -334,41 +334,78 @@ def split(arguments):
 def join(arguments):
     record = json.load(open(arguments.map))
     top = record["top"]
-    logic_name = f"{top}__logic"
     routed = open(arguments.routed).read()
     header = HEADER.search(routed)
     if not header or plain_name(header[1]) != top:
         raise NetlistError(f"{arguments.routed}: the first module is not {top}")
     if len(re.findall(r"^\s*module\s", routed, re.M)) != 1:
         raise NetlistError(f"{arguments.routed}: more than one module")
-    routed = routed[:header.start(1)] + logic_name + routed[header.end(1):]
+    end = routed.rindex("endmodule")
 
-    def connection(bits):
-        return "{ " + ", ".join(written_bit(bit) for bit in reversed(bits)) + " }"
+    # The routed logic keeps its instance names, so the boxes join it in one flat module. Nets
+    # that only join boxes get a prefix, because the router may name its own nets freely.
+    new_ports = {name: bit for name, bit in record["logic_ports"] if name != bit}
+    top_bits = set()
+    for name, direction, width in record["ports"]:
+        if width is None:
+            top_bits.add(name)
+        else:
+            step = 1 if width[0] >= width[1] else -1
+            top_bits.update(f"{name}[{index}]" for index in range(width[1], width[0] + step, step))
+
+    # an output that a box drives and the logic reads is that output again
+    aliases = {name: bit for name, bit in new_ports.items() if bit in top_bits}
+    port_of_bit = {bit: name for name, bit in new_ports.items() if name not in aliases}
+
+    def net(bit):
+        if bit in port_of_bit:
+            return port_of_bit[bit]
+        if bit.startswith("1'b") or bit in top_bits:
+            return written_bit(bit)
+        return written_name(f"between_boxes_{bit}")
 
     lines = [f"module {written_name(top)}(" +
              ", ".join(written_name(name) for name, _, _ in record["ports"]) + ");"]
+    kept = {name for name, bit in record["logic_ports"] if name == bit}
     for name, direction, width in record["ports"]:
         bus = "" if width is None else f"[{width[0]}:{width[1]}] "
         lines.append(f"  {direction} {bus}{written_name(name)};")
+    for name in new_ports:
+        if name not in aliases:
+            lines.append(f"  wire {written_name(name)};")
     for bit in record["wires"]:
-        lines.append(f"  wire {written_name(bit)};")
-    lines.append(f"  {logic_name} u_logic (")
-    ports = record["logic_ports"]
-    for number, (port, net) in enumerate(ports):
-        comma = "," if number + 1 < len(ports) else ""
-        lines.append(f"    .{written_name(port)}({written_bit(net)}){comma}")
-    lines.append("  );")
+        if bit not in port_of_bit:
+            lines.append(f"  wire {net(bit)};")
+
+    def alias(match):
+        name = plain_name(match[1])
+        if name in aliases and match[2] is None:
+            return written_bit(aliases[name])
+        return match[0]
+
+    # the routed body without its own port declarations
+    body = []
+    for line in routed[header.end():end].splitlines():
+        declaration = DECLARATION.match(line)
+        if declaration and declaration[1] != "wire":
+            name = plain_name(declaration[4])
+            if name not in kept and name not in new_ports:
+                raise NetlistError(f"{arguments.routed}: port {name} is not in the map")
+            continue
+        body.append(TOKEN.sub(alias, line) if aliases else line)
+    lines += body
+
     for box in record["boxes"]:
         lines.append(f"  {written_name(box['module'])} {written_name(box['instance'])} (")
         pins = list(box["connections"].items())
         for number, (pin, bits) in enumerate(pins):
             comma = "," if number + 1 < len(pins) else ""
-            lines.append(f"    .{written_name(pin)}({connection(bits) if bits else ''}){comma}")
+            value = "{ " + ", ".join(net(bit) for bit in reversed(bits)) + " }" if bits else ""
+            lines.append(f"    .{written_name(pin)}({value}){comma}")
         lines.append("  );")
     lines.append("endmodule")
     with open(arguments.output, "w") as output:
-        output.write("\n".join(lines) + "\n\n" + routed)
+        output.write("\n".join(lines) + "\n")
     return 0
 
 
