@@ -200,7 +200,10 @@ pnr-$(1):
 # whose registers without reset may power up as suits, because synthesis replaces such a
 # register by a constant where that constant is all it is ever loaded with. The checker refuses
 # inputs in its working folder, so they are copied one folder below it. Only a proof writes the
-# verdict file.
+# verdict file. In a unit with black boxes the reset synchronizer drives the boxes' resets, and
+# the checker's rule against glitches on clocks and resets wants such a register paired one to
+# one, which free registers do not give, so that rule is off there. The boxes' reset is still
+# one synchronizer register through buffers in both designs (controls: plain).
 .PHONY: eq-$(1)
 eq-$(1):
 	@rm -rf $(PNR_DIR)/$(1)/eq && mkdir -p $(PNR_DIR)/$(1)/eq/in
@@ -224,6 +227,7 @@ eq-$(1):
 	echo "golden_x: free"; \
 	echo "coarse_cells: true"; \
 	echo "clock: ['clk']"; \
+	$(if $(call synth_unit_boxes,$(1)),echo "control_rule: off";) \
 	echo "hints: ['in/stages']"; \
 	echo "threads: $(PNR_JOBS)"; \
 	echo "budget_wall_s: $(EQ_WALL_S)"; } > $(PNR_DIR)/$(1)/eq/job.yaml
