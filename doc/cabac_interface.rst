@@ -496,7 +496,7 @@ Registers
 Offset           Name             Access  Reset        Meaning
 ===============  ===============  ======  ===========  ================================================
 0x000            ID               RO      0x43414241   block identifier
-0x004            VERSION          RO      0x00000100   major 31:16, minor 15:0
+0x004            VERSION          RO      0x00010000   major 31:16, minor 15:0
 0x008            CONTROL          RW      0x00000003   bit 0 CODER_ENABLE, bit 1 ESTIMATOR_ENABLE,
                                                        bit 2 ABORT (writes 1 to abort, reads 0)
 0x00C            STATUS           RO      0x00000001   bit 0 IDLE, bit 1 DROPPING

@@ -154,7 +154,7 @@ cleared by writing one.
 Offset    Name              Access  Reset        Fields
 ========  ================  ======  ===========  =========================================
 0x000     ID                RO      0x414D4531   block identifier
-0x004     VERSION           RO      0x00010000   major 31:16, minor 15:0
+0x004     VERSION           RO      0x00010001   major 31:16, minor 15:0
 0x008     CTRL              RW      0            0 STOP, 1 PERF_CLEAR (reads 0)
 0x00C     STATUS            RO      see below    see below
 0x010     IRQ_STATUS        RW1C    0            0 CTU_DONE, 1 CTU_ERROR, 2 QUEUE_LOW, 3 OVERFLOW

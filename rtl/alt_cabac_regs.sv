@@ -54,7 +54,7 @@ module alt_cabac_regs
   localparam logic [9:0] AddrCounterClear = 10'h00D;
 
   localparam logic [31:0] IdValue = 32'h4341_4241;
-  localparam logic [31:0] VersionValue = 32'h0000_0100;
+  localparam logic [31:0] VersionValue = 32'h0001_0000;
 
   // CONTROL bits
   localparam int unsigned ControlCoderEnable = 0;

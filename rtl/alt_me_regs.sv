@@ -57,7 +57,7 @@ module alt_me_regs
   localparam logic [9:0] AddrPush = 10'h01D;
 
   localparam logic [31:0] IdValue = 32'h414D_4531;
-  localparam logic [31:0] VersionValue = 32'h0001_0000;
+  localparam logic [31:0] VersionValue = 32'h0001_0001;
 
   localparam int unsigned IrqBits = 4;
   localparam int unsigned IrqCtuDone = 0;

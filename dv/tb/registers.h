@@ -56,7 +56,7 @@ constexpr uint32_t kFmeSatd = 1u << 17;
 constexpr uint32_t kFmeHalfQuarter = 1u << 18;
 
 constexpr uint32_t kIdValue = 0x414D4531;
-constexpr uint32_t kVersionValue = 0x00010000;
+constexpr uint32_t kVersionValue = 0x00010001;
 constexpr int kQueueDepth = 8;
 
 }  // namespace reg

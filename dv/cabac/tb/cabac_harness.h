@@ -31,7 +31,7 @@ constexpr uint32_t kEstimateCount = 0x030;
 constexpr uint32_t kCounterClear = 0x034;
 
 constexpr uint32_t kIdValue = 0x43414241;
-constexpr uint32_t kVersionValue = 0x00000100;
+constexpr uint32_t kVersionValue = 0x00010000;
 constexpr uint32_t kCoderEnable = 1u << 0;
 constexpr uint32_t kEstimatorEnable = 1u << 1;
 constexpr uint32_t kAbort = 1u << 2;

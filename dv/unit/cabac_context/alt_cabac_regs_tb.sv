@@ -184,7 +184,7 @@ module alt_cabac_regs_tb;
 
     // reset values
     expect_read(Id, 32'h4341_4241);
-    expect_read(Version, 32'h0000_0100);
+    expect_read(Version, 32'h0001_0000);
     expect_read(Control, 32'h0000_0003);
     expect_read(Status, 32'h0000_0001);
     expect_read(ErrorInfo, '0);

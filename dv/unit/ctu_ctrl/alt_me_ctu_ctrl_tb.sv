@@ -1211,7 +1211,7 @@ module alt_me_ctu_ctrl_tb #(
     apb_penable = 1'b0;
 
     expect_read(RegId, 32'h414D_4531);
-    expect_read(RegVersion, 32'h0001_0000);
+    expect_read(RegVersion, 32'h0001_0001);
     expect_read(RegCtrl, 32'h0);
     expect_read(RegStatus, 32'h0000_0803);
     expect_read(RegIrqStatus, 32'h0);
@@ -1280,7 +1280,7 @@ module alt_me_ctu_ctrl_tb #(
     apb_write_status(RegPerfBusy, 32'h5, error);
     if (!error) fail("write to PERF_BUSY accepted");
     expect_read(RegId, 32'h414D_4531);
-    expect_read(RegVersion, 32'h0001_0000);
+    expect_read(RegVersion, 32'h0001_0001);
 
     // unmapped addresses
     for (logic [11:0] address = 12'h000; address < 12'h100; address += 4) begin

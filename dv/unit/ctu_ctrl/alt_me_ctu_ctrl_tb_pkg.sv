@@ -72,7 +72,7 @@ package alt_me_ctu_ctrl_tb_pkg;
   function automatic logic [31:0] register_reset(input int word);
     case (word * 4)
       RegId: return 32'h414D_4531;
-      RegVersion: return 32'h0001_0000;
+      RegVersion: return 32'h0001_0001;
       RegQueueWatermark: return 32'h2;
       RegOpC0, RegOpC6, RegOpC10: return 32'hF;
       default: return 32'h0;
