@@ -39,7 +39,7 @@ LINT_WAIVERS := rtl/lint_waivers.vlt
 SLANG_FLAGS := -q -Wextra -Werror
 FORMAT_FILES = $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh' -o -name '*.v'))
 
-.PHONY: all lint format elab test test-cabac test-start test-summary coverage formal mutants synth pnr area clean
+.PHONY: all lint format elab test test-cabac test-start test-summary coverage formal mutants synth pnr area timing-top clean
 
 all: lint test elab
 
@@ -131,6 +131,10 @@ synth:
 
 pnr:
 	$(PNR_RECIPE)
+
+# paths between laid-out units, timed at the top from each unit's timing model
+timing-top:
+	$(TIMING_TOP_RECIPE)
 
 # cells, registers and area by submodule of the clusters' parts, each kept as a module
 AREA_UNITS ?= $(shell awk '$$NF ~ /^part:/ { print $$1 }' $(SYNTH_UNIT_TABLE))

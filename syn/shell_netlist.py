@@ -4,7 +4,8 @@
 split writes the netlist's own logic as a module of the same name, in which every net that
 joins that logic to a black box is a port, and a map of the boxes. join reads the routed logic
 and the map and writes the whole netlist again as one module, the boxes connected as before,
-for the equivalence check.
+for the equivalence check and the top-level timing. cells names the boxes of one module and
+size, for the timing models.
 """
 
 import argparse
@@ -396,6 +397,8 @@ def join(arguments):
     lines += body
 
     for box in record["boxes"]:
+        if arguments.keep is not None and box["module"] not in arguments.keep:
+            continue
         lines.append(f"  {written_name(box['module'])} {written_name(box['instance'])} (")
         pins = list(box["connections"].items())
         for number, (pin, bits) in enumerate(pins):
@@ -406,6 +409,25 @@ def join(arguments):
     lines.append("endmodule")
     with open(arguments.output, "w") as output:
         output.write("\n".join(lines) + "\n")
+    return 0
+
+
+def cells(arguments):
+    """the boxes that one unit stands for: every box of its module and of its size N"""
+    modules, names = read_boxes(arguments.boxes)
+    wanted = dict(parameter.split("=", 1) for parameter in arguments.parameter)
+    found = set()
+    for (module, parameters), name in names.items():
+        values = dict(parameters)
+        if module != arguments.module:
+            continue
+        if "N" in wanted and ("N" not in values or int(values["N"].split("'h")[-1], 16)
+                              != int(wanted["N"])):
+            continue
+        found.add(name)
+    if arguments.module in modules:
+        found.add(arguments.module)
+    print(" ".join(sorted(found)))
     return 0
 
 
@@ -422,9 +444,15 @@ def main():
     join_command.add_argument("--routed", required=True)
     join_command.add_argument("--map", required=True)
     join_command.add_argument("--output", required=True)
+    join_command.add_argument("--keep", nargs="*", help="the boxes to keep, all if not given")
+    cells_command = commands.add_parser("cells")
+    cells_command.add_argument("--boxes", required=True)
+    cells_command.add_argument("--module", required=True)
+    cells_command.add_argument("--parameter", action="append", default=[])
     arguments = parser.parse_args()
+    commands = {"split": split, "join": join, "cells": cells}
     try:
-        return split(arguments) if arguments.command == "split" else join(arguments)
+        return commands[arguments.command](arguments)
     except NetlistError as error:
         print(f"shell_netlist: {error}", file=sys.stderr)
         return 1
