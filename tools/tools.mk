@@ -194,6 +194,12 @@ pnr-$(1):
 		{ echo "equivalence failed" >> $(PNR_DIR)/$(1)/failed.txt; tail -n 20 $(PNR_DIR)/$(1)/equivalence.log; }
 	@python3 syn/pnr_report.py $(PNR_DIR)/$(1)
 
+# the reference alone, for the top-level timing
+.PHONY: reference-$(1)
+reference-$(1):
+	@mkdir -p $$(REFERENCE_DIR)
+	@$(call pnr_reference,$(1),$$(REFERENCE_DIR))
+
 # Equivalence of the routed netlist with the RTL from a reset of four clocks. Registers are not
 # paired one to one, because synthesis removes those that the reset leaves constant (unwritable
 # mode bits). The check proves that every run of the netlist from reset is a run of the RTL,
@@ -235,6 +241,82 @@ eq-$(1):
 	@echo "equivalence proved" > $(PNR_DIR)/$(1)/equivalence.txt
 endef
 $(foreach unit,$(SYNTH_ALL_UNITS),$(eval $(call pnr_unit,$(unit))))
+
+# Top-level timing. Each unit of TIMING_UNITS that has a layout under TIMING_LAYOUTS is written
+# as a timing model and an abstract at both corners, under the names of the shell's black boxes
+# that it stands for (every box of its module and size). The shell's netlist, from its layout in
+# TIMING_SHELL_LAYOUT or with TIMING_SHELL_FROM=synthesis from its synthesis, is timed with the
+# boxes in place, and a box without a model is left out. The layouts are copied, because the flow
+# writes beside them.
+TIMING_DIR ?= $(BUILD)/timing
+TIMING_SHELL ?= shell
+TIMING_SHELL_FROM ?= layout
+TIMING_LAYOUTS ?= $(PNR_DIR)
+TIMING_SHELL_LAYOUT ?= $(TIMING_LAYOUTS)/$(TIMING_SHELL)
+TIMING_UNITS ?= $(filter-out $(TIMING_SHELL),$(PNR_UNITS))
+timing_flow = env -u MAKEFLAGS -u MAKELEVEL make --no-print-directory -f $$FLOW_HOME/Makefile \
+	DESIGN_CONFIG=$(ROOT)/$(LAYOUT_CONFIG) OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(PNR_JOBS)
+timing_files = $(addprefix $(1)/results/asap7/$(LAYOUT_NAME)/base/6_final.,odb sdc spef)
+
+# $(call timing_model,UNIT) writes the models of one unit, or notes that it has none
+define timing_model
+.PHONY: timing-model-$(1)
+timing-model-$(1):
+	@rm -rf $(TIMING_DIR)/units/$(1) && mkdir -p $(TIMING_DIR)/units/$(1)/results/asap7/$(LAYOUT_NAME)/base
+	@cells=$$$$(python3 syn/shell_netlist.py cells --boxes $(TIMING_DIR)/shell/reference.v.boxes \
+		--module $(word 2,$(call synth_unit_row,$(1))) \
+		$(addprefix --parameter ,$(call synth_unit_parameters,$(1)))); \
+	if [ -z "$$$$cells" ]; then echo "$(1) stands for no black box" >> $(TIMING_DIR)/left_out.txt; exit 0; fi; \
+	for file in $(call timing_files,$(TIMING_LAYOUTS)/$(1)); do \
+		test -f $$$$file || { echo "$(1) has no layout" >> $(TIMING_DIR)/left_out.txt; exit 0; }; \
+		cp -p $$$$file $(TIMING_DIR)/units/$(1)/results/asap7/$(LAYOUT_NAME)/base/; \
+	done; \
+	echo "model $(1): $$$$cells"; \
+	$$(timing_flow) DESIGN_NAME=$(word 2,$(call synth_unit_row,$(1))) \
+		WORK_HOME=$(ROOT)/$(TIMING_DIR)/units/$(1) run RUN_SCRIPT=$(ROOT)/syn/timing_model.tcl \
+		RUN_LOG_NAME_STEM=timing_model "MODEL_CELLS=$$$$cells" MODEL_DIR=$(ROOT)/$(TIMING_DIR)/models \
+		> $(TIMING_DIR)/units/$(1)/model.log 2>&1 || \
+		{ echo "timing: the model of $(1) failed" >&2; tail -n 5 $(TIMING_DIR)/units/$(1)/model.log; exit 1; }
+endef
+$(foreach unit,$(SYNTH_ALL_UNITS),$(eval $(call timing_model,$(unit))))
+
+define TIMING_TOP_RECIPE
+	@rm -rf $(TIMING_DIR) && mkdir -p $(TIMING_DIR)/shell $(TIMING_DIR)/models $(TIMING_DIR)/top
+	@touch $(TIMING_DIR)/left_out.txt
+	@if [ "$(TIMING_SHELL_FROM)" = synthesis ]; then \
+		$(MAKE) --no-print-directory synth-$(TIMING_SHELL) && \
+		$(MAKE) --no-print-directory reference-$(TIMING_SHELL) REFERENCE_DIR=$(TIMING_DIR)/shell \
+			> $(TIMING_DIR)/shell/reference.log 2>&1 && \
+		python3 syn/shell_netlist.py split --netlist $(SYNTH_DIR)/$(TIMING_SHELL)/netlist.v \
+			--boxes $(TIMING_DIR)/shell/reference.v.boxes \
+			$(addprefix --box ,$(call synth_unit_boxes,$(TIMING_SHELL))) \
+			--logic $(TIMING_DIR)/shell/logic.v --map $(TIMING_DIR)/shell/boxes.json; \
+	else \
+		for file in $(addprefix $(TIMING_SHELL_LAYOUT)/logic/,boxes.json reference.v.boxes) \
+			$(addprefix $(TIMING_SHELL_LAYOUT)/results/asap7/$(LAYOUT_NAME)/base/6_final.,v spef); do \
+			test -f $$file || { echo "timing: $$file not found" >&2; exit 1; }; done; \
+		cp $(addprefix $(TIMING_SHELL_LAYOUT)/logic/,boxes.json reference.v.boxes) $(TIMING_DIR)/shell/; \
+		cp $(TIMING_SHELL_LAYOUT)/results/asap7/$(LAYOUT_NAME)/base/6_final.v $(TIMING_DIR)/shell/logic.v; \
+		cp $(TIMING_SHELL_LAYOUT)/results/asap7/$(LAYOUT_NAME)/base/6_final.spef $(TIMING_DIR)/shell/logic.spef; \
+	fi
+	@for unit in $(TIMING_UNITS); do \
+		$(MAKE) --no-print-directory timing-model-$$unit || exit 1; done
+	@cells=$$(ls $(TIMING_DIR)/models/*.lef 2>/dev/null | xargs -r -n 1 basename | sed 's/\.lef$$//'); \
+	test -n "$$cells" || { echo "timing: no unit has a model" >&2; exit 1; }; \
+	python3 syn/shell_netlist.py join --routed $(TIMING_DIR)/shell/logic.v \
+		--map $(TIMING_DIR)/shell/boxes.json --output $(TIMING_DIR)/top/netlist.v --keep $$cells
+	@echo "timing $(word 2,$(call synth_unit_row,$(TIMING_SHELL)))"
+	@$(timing_flow) DESIGN_NAME=$(word 2,$(call synth_unit_row,$(TIMING_SHELL))) \
+		WORK_HOME=$(ROOT)/$(TIMING_DIR)/top SDC_FILE=$(ROOT)/$(call synth_unit_sdc,$(TIMING_SHELL)) \
+		run RUN_SCRIPT=$(ROOT)/syn/timing_top.tcl RUN_LOG_NAME_STEM=timing_top \
+		TOP_NETLIST=$(ROOT)/$(TIMING_DIR)/top/netlist.v MODEL_DIR=$(ROOT)/$(TIMING_DIR)/models \
+		$(if $(filter layout,$(TIMING_SHELL_FROM)),SHELL_SPEF=$(ROOT)/$(TIMING_DIR)/shell/logic.spef) \
+		TIMING_REPORT=$(ROOT)/$(TIMING_DIR)/top/timing.rpt TIMING_PATHS=$(ROOT)/$(TIMING_DIR)/top/paths.rpt \
+		> $(TIMING_DIR)/top/timing.log 2>&1 || \
+		{ tail -n 20 $(TIMING_DIR)/top/timing.log; echo "timing: the top did not time" >&2; exit 1; }
+	@sed 's/^/left out: /' $(TIMING_DIR)/left_out.txt
+	@cat $(TIMING_DIR)/top/timing.rpt
+endef
 
 # every unit in turn, whatever the one before gave, then one line per unit
 define PNR_RECIPE
