@@ -5,7 +5,7 @@ split writes the netlist's own logic as a module of the same name, in which ever
 joins that logic to a black box is a port, and a map of the boxes. join reads the routed logic
 and the map and writes the whole netlist again as one module, the boxes connected as before,
 for the equivalence check and the top-level timing. cells names the boxes of one module and
-size, for the timing models.
+size, for the timing models, and instances the boxes' instances.
 """
 
 import argparse
@@ -431,6 +431,12 @@ def cells(arguments):
     return 0
 
 
+def instances(arguments):
+    record = json.load(open(arguments.map))
+    print(" ".join(box["instance"] for box in record["boxes"]))
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     commands = parser.add_subparsers(dest="command", required=True)
@@ -449,8 +455,10 @@ def main():
     cells_command.add_argument("--boxes", required=True)
     cells_command.add_argument("--module", required=True)
     cells_command.add_argument("--parameter", action="append", default=[])
+    instances_command = commands.add_parser("instances")
+    instances_command.add_argument("--map", required=True)
     arguments = parser.parse_args()
-    commands = {"split": split, "join": join, "cells": cells}
+    commands = {"split": split, "join": join, "cells": cells, "instances": instances}
     try:
         return commands[arguments.command](arguments)
     except NetlistError as error:

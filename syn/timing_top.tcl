@@ -1,7 +1,7 @@
 source $::env(SCRIPTS_DIR)/util.tcl
 
 # the block's top from the shell's netlist and the units' models, or a layout of the whole block
-if {[env_var_exists_and_non_empty TIMING_FLAT]} {
+if {$::env(TIMING_SCOPE) eq "whole"} {
   source $::env(SCRIPTS_DIR)/load.tcl
   load_design 6_final.odb 6_final.sdc
   read_spef $::env(RESULTS_DIR)/6_final.spef
@@ -33,7 +33,7 @@ set_propagated_clock [all_clocks]
 
 # units, as instances of a model or as the registers under an instance's name
 set units {}
-if {[env_var_exists_and_non_empty TIMING_FLAT]} {
+if {$::env(TIMING_SCOPE) eq "whole"} {
   set units $::env(UNIT_INSTANCES)
   foreach unit $units {
     set inside_clocks($unit) {}
