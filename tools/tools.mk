@@ -247,7 +247,8 @@ $(foreach unit,$(SYNTH_ALL_UNITS),$(eval $(call pnr_unit,$(unit))))
 # that it stands for (every box of its module and size). The shell's netlist, from its layout in
 # TIMING_SHELL_LAYOUT or with TIMING_SHELL_FROM=synthesis from its synthesis, is timed with the
 # boxes in place, and a box without a model is left out. The layouts are copied, because the flow
-# writes beside them.
+# writes beside them. TIMING_WHOLE names a layout of the whole block, which is then timed the
+# same way, with the registers under each box's instance name as that unit.
 TIMING_DIR ?= $(BUILD)/timing
 TIMING_SHELL ?= shell
 TIMING_SHELL_FROM ?= layout
@@ -308,7 +309,7 @@ define TIMING_TOP_RECIPE
 	@echo "timing $(word 2,$(call synth_unit_row,$(TIMING_SHELL)))"
 	@$(timing_flow) DESIGN_NAME=$(word 2,$(call synth_unit_row,$(TIMING_SHELL))) \
 		WORK_HOME=$(ROOT)/$(TIMING_DIR)/top SDC_FILE=$(ROOT)/$(call synth_unit_sdc,$(TIMING_SHELL)) \
-		run RUN_SCRIPT=$(ROOT)/syn/timing_top.tcl RUN_LOG_NAME_STEM=timing_top \
+		run RUN_SCRIPT=$(ROOT)/syn/timing_top.tcl RUN_LOG_NAME_STEM=timing_top TIMING_SCOPE=top \
 		TOP_NETLIST=$(ROOT)/$(TIMING_DIR)/top/netlist.v MODEL_DIR=$(ROOT)/$(TIMING_DIR)/models \
 		$(if $(filter layout,$(TIMING_SHELL_FROM)),SHELL_SPEF=$(ROOT)/$(TIMING_DIR)/shell/logic.spef) \
 		TIMING_REPORT=$(ROOT)/$(TIMING_DIR)/top/timing.rpt TIMING_PATHS=$(ROOT)/$(TIMING_DIR)/top/paths.rpt \
@@ -316,6 +317,17 @@ define TIMING_TOP_RECIPE
 		{ tail -n 20 $(TIMING_DIR)/top/timing.log; echo "timing: the top did not time" >&2; exit 1; }
 	@sed 's/^/left out: /' $(TIMING_DIR)/left_out.txt
 	@cat $(TIMING_DIR)/top/timing.rpt
+	$(if $(TIMING_WHOLE),@echo "timing the whole layout"; \
+	mkdir -p $(TIMING_DIR)/whole/results/asap7/$(LAYOUT_NAME)/base && \
+	cp -p $(call timing_files,$(TIMING_WHOLE)) $(TIMING_DIR)/whole/results/asap7/$(LAYOUT_NAME)/base/ && \
+	instances=$$(python3 syn/shell_netlist.py instances --map $(TIMING_DIR)/shell/boxes.json) && \
+	$(timing_flow) DESIGN_NAME=$(word 2,$(call synth_unit_row,$(TIMING_SHELL))) \
+		WORK_HOME=$(ROOT)/$(TIMING_DIR)/whole SDC_FILE=$(ROOT)/$(call synth_unit_sdc,$(TIMING_SHELL)) \
+		run RUN_SCRIPT=$(ROOT)/syn/timing_top.tcl RUN_LOG_NAME_STEM=timing_whole TIMING_SCOPE=whole \
+		"UNIT_INSTANCES=$$instances" TIMING_REPORT=$(ROOT)/$(TIMING_DIR)/whole/timing.rpt \
+		TIMING_PATHS=$(ROOT)/$(TIMING_DIR)/whole/paths.rpt > $(TIMING_DIR)/whole/timing.log 2>&1 || \
+		{ tail -n 20 $(TIMING_DIR)/whole/timing.log; echo "timing: the whole layout did not time" >&2; exit 1; }; \
+	cat $(TIMING_DIR)/whole/timing.rpt)
 endef
 
 # every unit in turn, whatever the one before gave, then one line per unit
