@@ -345,7 +345,10 @@ module alt_cabac_context_tb;
       $display("FAIL cycle %0d: snapshot with nothing expected", cycle);
       return;
     end
-    expected = expected_snapshots.pop_front();
+    // The head is copied before it is deleted, because Verilator 5.052 copies only the first
+    // element of an unpacked array that pop_front returns.
+    expected = expected_snapshots[0];
+    expected_snapshots.delete(0);
     snapshots_checked++;
     for (int entry = 0; entry < NumContexts; entry++) begin
       if (snapshot_table[entry] != expected[entry]) begin
