@@ -20,7 +20,7 @@ module alt_cabac_estimate_tb;
 
   // ports
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   logic est_req_valid = 1'b0;
   logic est_req_ready;
   logic [RecordWidth-1:0] est_req_data = '0;
@@ -1225,6 +1225,9 @@ module alt_cabac_estimate_tb;
   int reset_after;
 
   initial begin
+    // The reset falls at time zero, before the first clock edge, so the asynchronous reset
+    // acts as at power-up and the first cycle in reset is checked like the others.
+    rst_n = 1'b0;
     build_scans();
     errors = 0;
     cycle = 0;
