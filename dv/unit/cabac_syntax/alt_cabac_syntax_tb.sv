@@ -200,14 +200,17 @@ module alt_cabac_syntax_tb;
     if (rst_n && back_to_back && rec_valid && !rec_ready) stall_cycles++;
   end
 
+  // Inputs are driven with blocking assignments on the falling edge. Verilator 5.052 with
+  // --timing can keep the earlier of two nonblocking assignments to one variable in one time
+  // step, which would drop a record offered in the cycle after the previous one.
   task automatic send(input logic [RecordWidth-1:0] record);
-    if (!back_to_back) repeat ($urandom % 3) @(posedge clk);
-    rec_valid <= 1'b1;
-    rec_data  <= record;
-    @(posedge clk);
-    while (!rec_ready) @(posedge clk);
-    rec_valid <= 1'b0;
-    rec_data  <= 'x;
+    if (!back_to_back) repeat ($urandom % 3) @(negedge clk);
+    rec_valid = 1'b1;
+    rec_data  = record;
+    do @(posedge clk); while (!rec_ready);
+    @(negedge clk);
+    rec_valid = 1'b0;
+    rec_data  = 'x;
   endtask
 
   function automatic slice_record_t base_slice(input slice_type_e slice_type);
@@ -502,10 +505,10 @@ module alt_cabac_syntax_tb;
     group = base_group(1, 0);
     group.level[3] = 16'd2;
     send(RecordWidth'(group));
-    repeat (3) @(posedge clk);
-    abort <= 1'b1;
-    @(posedge clk);
-    abort <= 1'b0;
+    repeat (3) @(negedge clk);
+    abort = 1'b1;
+    @(negedge clk);
+    abort = 1'b0;
     send(RecordWidth'(base_group(0, 0)));
     expect_bins("Init:30 C2:0 C16:1 B0 C17:0 C30:0 C34:0 C34:0 C33:1 Residual T1 End:3");
     expect_command("First 1,0 size 4 c 0 scan 0 ts 0 sdh 0 tqb 0 tse 0");
@@ -594,7 +597,7 @@ module alt_cabac_syntax_tb;
     tu = base_tu(0, 0, 4, 0);
     tu.cbf_luma = 1'b1;
     send(RecordWidth'(tu));
-    repeat (30) @(posedge clk);
+    repeat (30) @(negedge clk);
     back_to_back = 1'b1;
     stall_cycles = 0;
     for (int position = 15; position >= 0; position--) begin
@@ -1125,9 +1128,9 @@ module alt_cabac_syntax_tb;
   // no record is taken while the coder is disabled, and the stream goes on after it
   task automatic disabled_coder;
     int unsigned taken;
-    coder_enable <= 1'b0;
-    rec_valid <= 1'b1;
-    rec_data <= RecordWidth'(base_slice(SliceI));
+    coder_enable = 1'b0;
+    rec_valid = 1'b1;
+    rec_data = RecordWidth'(base_slice(SliceI));
     taken = 0;
     repeat (20) begin
       @(posedge clk);
@@ -1137,22 +1140,23 @@ module alt_cabac_syntax_tb;
       $display("FAIL %0d records taken while the coder is disabled", taken);
       failures++;
     end
-    coder_enable <= 1'b1;
-    @(posedge clk);
-    while (!rec_ready) @(posedge clk);
-    rec_valid <= 1'b0;
+    @(negedge clk);
+    coder_enable = 1'b1;
+    do @(posedge clk); while (!rec_ready);
+    @(negedge clk);
+    rec_valid = 1'b0;
     send(RecordWidth'(base_ctu(0, 0, EndSliceSegment)));
     send(RecordWidth'(base_cu(0, 0, 4)));
 
     // disabled between the records of a CTU, the accepted ones are still coded
-    coder_enable <= 1'b0;
-    repeat (4) @(posedge clk);
-    for (int cycle = 0; cycle < 400 && !syntax_idle; cycle++) @(posedge clk);
+    coder_enable = 1'b0;
+    repeat (4) @(negedge clk);
+    for (int cycle = 0; cycle < 400 && !syntax_idle; cycle++) @(negedge clk);
     if (seen_bins.size() != 5) begin
       $display("FAIL %0d bins seen while disabled, expected 5", seen_bins.size());
       failures++;
     end
-    coder_enable <= 1'b1;
+    coder_enable = 1'b1;
     send(RecordWidth'(base_tu(0, 0, 4, 0)));
     expect_bins({"Init:30 ", flat_cu16_bins(), " T1 End:1"});
   endtask
@@ -1190,15 +1194,15 @@ module alt_cabac_syntax_tb;
         end
       end
       begin
-        repeat (14) @(posedge clk);
+        repeat (14) @(negedge clk);
       end
     join_any
     disable fork;
     back_to_back = 1'b0;
-    rst_n <= 1'b0;
-    rec_valid <= 1'b0;
+    rst_n = 1'b0;
+    rec_valid = 1'b0;
     reset_checked = 1'b1;
-    repeat (4) @(posedge clk);
+    repeat (4) @(negedge clk);
     seen_bins.delete();
     seen_commands.delete();
     seen_errors.delete();
@@ -1208,16 +1212,17 @@ module alt_cabac_syntax_tb;
     end
 
     // the store written before the reset is lost
-    rst_n <= 1'b1;
-    rec_valid <= 1'b1;
-    rec_data <= RecordWidth'(slice);
+    rst_n = 1'b1;
+    rec_valid = 1'b1;
+    rec_data = RecordWidth'(slice);
     taken = 0;
     @(posedge clk);
     while (!rec_ready) begin
       @(posedge clk);
       taken++;
     end
-    rec_valid <= 1'b0;
+    @(negedge clk);
+    rec_valid = 1'b0;
     if (taken > 1) begin
       $display("FAIL the first record after reset waited %0d cycles", taken);
       failures++;
@@ -1245,9 +1250,9 @@ module alt_cabac_syntax_tb;
   endtask
 
   task automatic wait_idle;
-    repeat (20) @(posedge clk);
-    while (!syntax_idle) @(posedge clk);
-    repeat (20) @(posedge clk);
+    repeat (20) @(negedge clk);
+    while (!syntax_idle) @(negedge clk);
+    repeat (20) @(negedge clk);
   endtask
 
   task automatic check_and_clear(input string name);
@@ -1271,9 +1276,9 @@ module alt_cabac_syntax_tb;
     failures = 0;
     back_to_back = 1'b0;
     ctus_done = 0;
-    repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
-    @(posedge clk);
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
 
     store_slices();
     intra_slice();
