@@ -162,6 +162,19 @@ module alt_cabac_syntax_tb;
     end
   end
 
+  // Watchdog. The directed cases wait for transfers and for idle without a limit, so a unit
+  // that hangs is stopped here.
+  localparam int unsigned CycleLimit = 20_000;
+  int unsigned cycles = 0;
+
+  always @(posedge clk) begin
+    cycles++;
+    if (cycles >= CycleLimit) begin
+      $fatal(1, "FAIL alt_cabac_syntax_tb: stopped at cycle %0d with %0d failures", cycles,
+             failures);
+    end
+  end
+
   // random backpressure on both outputs
   always @(posedge clk) begin
     syntax_packet_ready   <= ($urandom % 100) < ReadyPercent;
@@ -1314,8 +1327,8 @@ module alt_cabac_syntax_tb;
     wait_idle();
     check_and_clear("after reset");
 
-    $display("%0d context bins in %0d packets, %0d bypass bins in %0d packets", context_bins,
-             context_packets, bypass_bins, bypass_packets);
+    $display("%0d context bins in %0d packets, %0d bypass bins in %0d packets, %0d cycles",
+             context_bins, context_packets, bypass_bins, bypass_packets, cycles);
     if (dut.u_syntax_sva.failures != 0) begin
       $display("FAIL %0d assertions failed", dut.u_syntax_sva.failures);
       failures++;
