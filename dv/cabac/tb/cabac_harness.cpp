@@ -153,9 +153,11 @@ void Harness::reset_expectations() {
   errors_at_clear_ = 0;
   errors_racing_ = 0;
   write_pending_ = false;
-  error_cycles_.clear();
+  error_edges_.clear();
   ctu_cycles_.clear();
-  ctus_racing_ = 0;
+  ctus_late_ = 0;
+  counter_clear_covers_.clear();
+  error_clear_covers_.clear();
   counter_base_bytes = bytes_seen;
   records_.clear();
   requests_.clear();
@@ -266,7 +268,9 @@ void Harness::observe() {
       model_.accept(word);
       if (model_.ctus != ctus_before) ctu_cycles_.push_back(cycle_);
       while (ctu_cycles_.size() > 64) ctu_cycles_.pop_front();
-      error_cycles_.resize(model_.errors.size(), cycle_);
+      const uint64_t captured =
+          cycle_ + (cabac::kind_of(word) == cabac::kKindCu ? kCuErrorDelay : kErrorDelay);
+      error_edges_.resize(model_.errors.size(), {captured, captured});
       last_progress_ = cycle_;
     }
     rec_valid_ = false;
@@ -469,20 +473,31 @@ void Harness::start_write(uint32_t address, uint32_t data, int gap) {
 void Harness::note_write(const ApbRequest& request) {
   const uint64_t edge = cycle_;
   if (request.address == reg::kIrqStatus && (request.data & reg::kIrqError) && (request.strobe & 1)) {
-    error_cycles_.resize(model_.errors.size(), edge);
+    error_clear_covers_.clear();
     errors_at_clear_ = 0;
     errors_racing_ = 0;
-    for (uint64_t accepted : error_cycles_) {
-      if (accepted + kEventLatency <= edge) ++errors_at_clear_;
-      else if (accepted <= edge) ++errors_racing_;
+    for (const auto& captured : error_edges_) {
+      if (captured.second < edge) ++errors_at_clear_;
+      else if (captured.first <= edge) ++errors_racing_;
+      if (captured.first != captured.second) continue;
+      if (edge + 1 == captured.first) error_clear_covers_.push_back("error clear one cycle before its capture");
+      if (edge == captured.first) error_clear_covers_.push_back("error clear at its capture");
+      if (edge == captured.first + 1) error_clear_covers_.push_back("error clear one cycle after its capture");
     }
   }
   if (request.address == reg::kCounterClear) {
     bins_base_ = model_.bins.total();
     ctus_base_ = model_.ctus;
-    ctus_racing_ = size_t(std::count_if(ctu_cycles_.begin(), ctu_cycles_.end(), [&](uint64_t accepted) {
-      return accepted <= edge && accepted + kEventLatency > edge;
+    ctus_late_ = size_t(std::count_if(ctu_cycles_.begin(), ctu_cycles_.end(), [&](uint64_t accepted) {
+      return accepted <= edge && accepted + kCtuCountDelay > edge;
     }));
+    counter_clear_covers_.clear();
+    for (uint64_t accepted : ctu_cycles_) {
+      const uint64_t counted = accepted + kCtuCountDelay;
+      if (edge + 1 == counted) counter_clear_covers_.push_back("counter clear one cycle before a CTU count");
+      if (edge == counted) counter_clear_covers_.push_back("counter clear at a CTU count");
+      if (edge == counted + 1) counter_clear_covers_.push_back("counter clear one cycle after a CTU count");
+    }
     substreams_base_ = reports_.size();
     results_base_ = results_compared_;
     counter_base_bytes = bytes_seen;
@@ -505,6 +520,8 @@ void Harness::abort() {
   const uint32_t control = read(reg::kControl);
   write(reg::kControl, control | reg::kAbort);
   model_.abort();
+  const uint64_t written = cycle_ - 1;
+  error_edges_.resize(model_.errors.size(), {written + 1, written + kAbortWindow - 1});
 }
 
 void Harness::quiet(uint64_t cycles) { run(cycles); }
@@ -889,11 +906,9 @@ void Harness::check_counters(bool with_bins) {
            std::to_string(uint32_t(want)));
     }
   };
-  const uint64_t ctus_after = model_.ctus - ctus_base_;
-  if (ctus < ctus_after || ctus > ctus_after + ctus_racing_) {
-    fail("CTU_COUNT reads " + std::to_string(ctus) + ", expected " + std::to_string(ctus_after) +
-         (ctus_racing_ ? " to " + std::to_string(ctus_after + ctus_racing_) : std::string()));
-  }
+  expect("CTU_COUNT", ctus, model_.ctus - ctus_base_ + ctus_late_);
+  for (const std::string& name : counter_clear_covers_) ++cover_[name];
+  counter_clear_covers_.clear();
   if (with_bins) expect("BIN_COUNT", bins, model_.bins.total() - bins_base_);
   expect("BYTE_COUNT", bytes, bytes_seen - counter_base_bytes);
   expect("SUBSTREAM_COUNT", substreams, reports_.size() - substreams_base_);
@@ -907,6 +922,8 @@ void Harness::check_errors() {
   const size_t first = errors_at_clear_;
   const size_t sure = first + errors_racing_;
   const size_t raised = model_.errors.size();
+  for (const std::string& name : error_clear_covers_) ++cover_[name];
+  error_clear_covers_.clear();
   const bool must = raised > sure;
   const bool may = raised > first;
   if (set != must && !(may && set)) {

@@ -43,10 +43,17 @@ constexpr uint32_t kIrqEstimateError = 1u << 2;
 
 }  // namespace reg
 
-// The interface gives no latency from the acceptance of a record to its CTU or error event in
-// the registers. A CTU or error accepted fewer than this many cycles before the edge of a clear
-// may be counted or cleared, and the checks accept either.
-constexpr uint64_t kEventLatency = 4;
+// Edges from the acceptance of a record to its CTU count and to the capture of its error, as the
+// interface gives them. A counter event at the edge of a clear is lost. The interface does not
+// order an error capture and a clear of IRQ_STATUS.ERROR at one edge, so the checks accept
+// either outcome there.
+constexpr uint64_t kCtuCountDelay = 2;
+constexpr uint64_t kErrorDelay = 2;
+constexpr uint64_t kCuErrorDelay = 3;
+
+// The interface gives no delay for an abort. An abort written fewer than this many cycles before
+// a clear may be cleared or not.
+constexpr uint64_t kAbortWindow = 4;
 
 struct TestFailure : std::runtime_error {
   using std::runtime_error::runtime_error;
@@ -293,9 +300,13 @@ class Harness {
   uint64_t results_base_ = 0;
   size_t errors_at_clear_ = 0;
   size_t errors_racing_ = 0;
-  std::vector<uint64_t> error_cycles_;
+  // first and last edge at which each error of the model can be captured
+  std::vector<std::pair<uint64_t, uint64_t>> error_edges_;
   std::deque<uint64_t> ctu_cycles_;
-  size_t ctus_racing_ = 0;
+  size_t ctus_late_ = 0;
+  // boundary cases of the last clear, counted once a check reads the registers after it
+  std::vector<std::string> counter_clear_covers_;
+  std::vector<std::string> error_clear_covers_;
   bool write_pending_ = false;
   ApbRequest pending_write_;
   bool unexpected_error_ = false;

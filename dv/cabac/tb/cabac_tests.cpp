@@ -923,7 +923,7 @@ void test_estimate_corners(Harness& h) {
 }
 
 // COUNTER_CLEAR written back to back while CTUs complete and bytes, reports and results leave,
-// so clears meet counter events at every cycle offset
+// so clears meet counter events at every cycle offset, then at set offsets around a CTU count
 void test_counter_clear(Harness& h) {
   Generator& g = h.generator();
   for (int round = 0; round < h.options().slices; ++round) {
@@ -935,6 +935,25 @@ void test_counter_clear(Harness& h) {
     h.check_counters(false);
   }
 
+  // a clear at each of twelve offsets around the count of a picture's only CTU
+  for (int wait = 0; wait < 12; ++wait) {
+    SliceRecord s = slice_for(h, -1, 4, 16, 16);
+    const std::vector<Word> records = g.picture(s, LayoutSpec(), random_knobs(h));
+    h.send(std::vector<Word>(records.begin(), records.end() - 1));
+    while (h.records_pending() > 0) h.cycle();
+    h.run(400);
+    h.hold_records(true);
+    h.send(std::vector<Word>(records.end() - 1, records.end()));
+    h.set_record_idle(0);
+    h.start_write(reg::kCounterClear, 1, 8);
+    h.run(uint64_t(wait));
+    h.hold_records(false);
+    while (h.records_pending() > 0 || !h.apb_done()) h.cycle();
+    h.set_record_idle(h.options().rec_idle);
+    h.drain();
+    h.check_counters(false);
+  }
+
   // BIN_COUNT from an idle clear
   h.write(reg::kCounterClear, 1);
   SliceRecord s = slice_for(h, -1, 0, 96, 64);
@@ -942,13 +961,13 @@ void test_counter_clear(Harness& h) {
   end_checks(h);
 }
 
-// IRQ_STATUS.ERROR written at twelve offsets around the acceptance of a record error, so a
-// clear meets the error's own register event
+// IRQ_STATUS.ERROR written at each of twelve offsets around the acceptance of each kind of
+// record error, so a clear meets the error's own register event
 void test_error_clear(Harness& h) {
   Generator& g = h.generator();
   const int kinds[] = {kErrorRecord, kErrorSlice, kErrorCtu, kErrorCu,
                        kErrorTu,     kErrorGroup, kErrorPcm, kErrorParity};
-  for (int round = 0; round < 6 * h.options().slices; ++round) {
+  for (int round = 0; round < 12 * h.options().slices; ++round) {
     const int kind = kinds[round % 8];
     int ctb_x = 0;
     int ctb_y = 0;
@@ -966,7 +985,7 @@ void test_error_clear(Harness& h) {
 
     h.set_record_idle(0);
     h.start_write(reg::kIrqStatus, reg::kIrqError, 8);
-    h.run(uint64_t(round % 12));
+    h.run(uint64_t(round / 8 % 12));
     h.hold_records(false);
     const size_t errors = h.model().errors.size();
     while (h.model().errors.size() == errors || !h.apb_done()) h.cycle();
