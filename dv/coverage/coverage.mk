@@ -34,14 +34,9 @@ COV_TOP_TESTS := $(TOP_TESTS)
 COV_FETCH_TESTS := $(filter fetch_%,$(COV_ALL_TESTS))
 COV_FME_SIZES := $(patsubst fme_n%,%,$(filter fme_n%,$(COV_ALL_TESTS)))
 COV_SV_TESTS := $(foreach test,$(COV_ALL_TESTS),$(if $($(test)_TOP),$(test)))
-# These unit testbenches of the coder pass in the simulator but fail in Verilator 5.052 (the
-# estimator's sees a ready or valid output in reset at cycle 0, the syntax unit's sees other
-# bins, and the context unit's other snapshot states), so no coverage run takes them.
-COV_CABAC_VERILATOR_FAILS := $(CABAC_ESTIMATE_TESTS) $(CABAC_SYNTAX_TESTS) $(CABAC_CONTEXT_TESTS)
 COV_CABAC_TESTS := $(CABAC_TESTS)
 COV_CABAC_SV_TESTS := $(filter cabac_%,$(COV_SV_TESTS))
-COV_CABAC_ALL_RUNS := $(COV_CABAC_TESTS) \
-	$(filter-out $(COV_CABAC_VERILATOR_FAILS),$(COV_CABAC_SV_TESTS))
+COV_CABAC_ALL_RUNS := $(COV_CABAC_TESTS) $(COV_CABAC_SV_TESTS)
 COV_ALL_RUNS := $(COV_TOP_TESTS) $(COV_FETCH_TESTS) $(addprefix fme_n,$(COV_FME_SIZES)) \
 	$(filter-out $(COV_CABAC_SV_TESTS),$(COV_SV_TESTS)) $(COV_CABAC_ALL_RUNS)
 
@@ -53,16 +48,18 @@ COV_RUNS := top_caps top_partial_w200 top_partial_w216 top_queue_full top_r4_edg
 	top_random_modes top_reset_traffic top_shadow top_sizes_walk10_a top_sizes_walk8_b \
 	top_tiny_picture ctu_ctrl_one_engine partition_16 $(COVER_TESTS) top_push_pop top_tie_64
 
-# The coder's runs were chosen in the same way from its top-level tests and those of its unit
-# testbenches that pass in Verilator. The arithmetic coder's unit run is the only one that
-# reaches the empty default of the low stage, from its power-up state. The two clear tests, the
-# estimator's corner requests and the record kinds test are always run, because they alone reach
-# the register unit's two cover points, the 32x32 chroma estimate, the estimator's syntax field
-# checks and the syntax unit's checks of record kinds in every phase.
+# The coder's runs were chosen in the same way from its top-level tests and the unit tests of
+# the arithmetic coder, the residual binarizer and the merge stage, before the unit tests of the
+# estimator, the syntax unit and the context unit ran in Verilator, and those are all run. The
+# arithmetic coder's unit run is the only one that reaches the empty default of the low stage,
+# from its power-up state. The two clear tests, the estimator's corner requests and the record
+# kinds test are always run, because they alone reach the register unit's two cover points, the
+# 32x32 chroma estimate, the estimator's syntax field checks and the syntax unit's checks of
+# record kinds in every phase.
 COV_CABAC_RUNS := cabac_est_errors cabac_bac_reset cabac_regs cabac_dependent cabac_reset \
 	cabac_errors cabac_wpp_narrow cabac_pcm cabac_c3_parity_last cabac_est_snapshot \
 	cabac_random_p cabac_max_levels cabac_counter_clear cabac_error_clear cabac_est_corners \
-	cabac_record_kinds
+	cabac_record_kinds $(CABAC_ESTIMATE_TESTS) $(CABAC_SYNTAX_TESTS) $(CABAC_CONTEXT_TESTS)
 
 # Each block is held to the goal on its own files. The shared common units count with the
 # motion estimation block, whose runs reach them all.
