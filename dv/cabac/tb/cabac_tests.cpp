@@ -1224,8 +1224,17 @@ void test_file(Harness& h) {
   if (!h.options().output.empty()) h.write_output(h.options().output);
 }
 
+// Real-time rate of the plan, 4320p30 at the Level 6.1 High tier rate of 480 Mbit/s, in output
+// bits per cycle at the motion-estimation block's 1,975 cycles per CTU
+constexpr double kRateBudgetBitsPerCtu = 480e6 / (30.0 * 120 * 68);
+constexpr double kRateBudgetBitsPerCycle = kRateBudgetBitsPerCtu / 1975;
+constexpr int kOutputWordBytes = 4;
+
 // Bins per cycle of a reference encoder stream, from the first record accepted to the last
 // byte, with a record offered every cycle and the output and report streams always ready.
+// Also printed are the most bins per cycle that the stream's content allows, its bins over the
+// fewest cycles in which its bytes can leave at one output word a cycle, and the output bits
+// per cycle beside the real-time rate.
 void test_stream_throughput(Harness& h) {
   const RecordFile file = read_record_file(h.options().records);
   check_reference(h, file);
@@ -1254,14 +1263,20 @@ void test_stream_throughput(Harness& h) {
   const uint64_t bypass = after.bypass - before.bypass;
   const uint64_t terminate = after.terminate - before.terminate;
   const uint64_t bins = context + bypass + terminate;
+  const uint64_t bytes = h.bytes_seen - bytes_before;
   const double rate = double(bins) / double(cycles);
+  const uint64_t fewest_cycles = (bytes + kOutputWordBytes - 1) / kOutputWordBytes;
+  const double bound = fewest_cycles ? double(bins) / double(fewest_cycles) : 0;
   std::printf("%s: slice QP %d to %d, %llu records, %llu bytes, %llu bins in %llu cycles, "
-              "%.3f bins per cycle (context %llu, bypass %llu, terminate %llu)\n",
+              "%.3f bins per cycle (context %llu, bypass %llu, terminate %llu), bound of its "
+              "bytes at %d a cycle %.3f bins per cycle, %.3f output bits per cycle (real-time "
+              "rate %.3f)\n",
               h.options().name.c_str(), qp_low, qp_high,
-              (unsigned long long)h.records_accepted,
-              (unsigned long long)(h.bytes_seen - bytes_before), (unsigned long long)bins,
-              (unsigned long long)cycles, rate, (unsigned long long)context,
-              (unsigned long long)bypass, (unsigned long long)terminate);
+              (unsigned long long)h.records_accepted, (unsigned long long)bytes,
+              (unsigned long long)bins, (unsigned long long)cycles, rate,
+              (unsigned long long)context, (unsigned long long)bypass,
+              (unsigned long long)terminate, kOutputWordBytes, bound,
+              8.0 * double(bytes) / double(cycles), kRateBudgetBitsPerCycle);
   if (rate < h.options().target) {
     char text[96];
     std::snprintf(text, sizeof text, "coding throughput %.3f bins per cycle, target %.2f", rate,
