@@ -139,14 +139,19 @@ Checks
   model's CTUs, bins, bytes, reports and results since the last clear,
   IRQ_STATUS.ERROR is set exactly when the model raised an error since the last
   clear, and ERROR_INFO holds the kind and CTB address of the first one.
-* A write takes effect at the edge where its access completes, and a counter
-  event or error at that edge is lost or survives as the interface states. The
-  interface gives no latency from a record's acceptance to its CTU or error
-  event in the registers, so a CTU or error accepted less than four cycles
-  before a clear may be counted or cleared, and the checks accept either. When
-  IRQ_STATUS.ERROR reads 0, ERROR_INFO must read 0. BIN_COUNT is not checked
-  after a clear written in traffic, because the model counts bins when their
-  records are accepted and the design when it codes them.
+* A write takes effect at the edge where its access completes. A CTU is
+  counted two edges after the acceptance of the record that completes it, and
+  an error is captured two edges after its record, or three after a CU record,
+  as the interface gives them. After a COUNTER_CLEAR, CTU_COUNT must hold
+  exactly the CTUs counted after the clear's edge, because a count at that edge
+  is lost. After a clear of IRQ_STATUS.ERROR, the bit and ERROR_INFO must hold
+  exactly the errors captured after the clear's edge. The interface does not
+  order a capture and a clear at the same edge, so either outcome is accepted
+  there, and it gives no delay for an abort, so an abort written less than four
+  cycles before a clear may be cleared or not. When IRQ_STATUS.ERROR reads 0,
+  ERROR_INFO must read 0. BIN_COUNT is not checked after a clear written in
+  traffic, because the model counts bins when their records are accepted and
+  the design when it codes them.
 * While ``rst_n`` is low and for two cycles after it rises, ``apb_pready``,
   ``rec_ready``, ``est_req_ready``, ``out_valid``, ``rep_valid`` and
   ``est_res_valid`` are low, and an APB access started in the cycle that
@@ -331,9 +336,10 @@ cabac_c3_parity_last           review case C3: a parity error in the last group 
 cabac_c4_abort                 review case C4: eight aborts at random record positions, between
                                slices and after a whole slice, each followed by a valid slice
 cabac_counter_clear            COUNTER_CLEAR written back to back while CTUs complete and
-                               bytes, reports and results leave, then a clear when idle
-cabac_error_clear              IRQ_STATUS.ERROR written at twelve offsets around the acceptance
-                               of each record error kind
+                               bytes, reports and results leave, a clear at each of twelve
+                               offsets around the count of a lone CTU, then a clear when idle
+cabac_error_clear              IRQ_STATUS.ERROR written at each of twelve offsets around the
+                               acceptance of each of the eight record error kinds
 cabac_record_kinds             a record of an unexpected kind after each kind of record, between
                                an inter NxN CU and its PU record and after a slice, and an
                                invalid slice record while dropping
@@ -421,6 +427,25 @@ cabac_merge     cabac_merge, _stall, _reset          the testbench's own interle
                                                      tokens with random fields, empty blocks, a packet
                                                      every cycle at full rate, a reset in mid-stream
 ==============  ===================================  ===================================================
+
+Every unit testbench ends a run that hangs. The syntax unit's testbench fails
+a run that reaches 20,000 cycles, and its passing runs take 1,100 to 2,700, so a
+mutant that hangs the unit is killed by the test and not by the time limit of
+the run. The others fail a run that makes no progress for a set number of
+cycles or that passes a cycle limit.
+
+The same testbenches run in Verilator for coverage, which starts every
+register from a random value where the simulator starts it unknown. The
+estimator's testbench drives its reset from high to low at time zero, so the
+asynchronous reset acts before the first clock edge as at power-up, and the
+check that no ready or valid is high in reset holds from that first edge. The
+syntax unit's testbench drives its inputs with blocking assignments on the
+falling edge, because Verilator 5.052 with ``--timing`` can keep the earlier of
+two nonblocking assignments to one variable in one time step, which dropped a
+record sent in the cycle after another. The context unit's testbench copies the
+head of its queue of expected snapshots before deleting it, because Verilator
+5.052 copies only the first element of an unpacked array that ``pop_front``
+returns.
 
 Formal proofs
 -------------
@@ -528,6 +553,14 @@ the output and report streams are always ready, and the design starts from
 random register values. The bins are counted by the model and equal
 ``BIN_COUNT``, which every test compares.
 
+Each test also prints two figures that are not pass criteria. The output bits
+per cycle are the slice data bytes times eight over the same cycles, printed
+beside the plan's real-time rate: 4320p30 at the Level 6.1 High tier rate of
+480 Mbit/s is 0.993 bits a cycle at the motion-estimation block's 1,975 cycles
+per CTU. The bound of a stream's content is its bins over the fewest cycles in
+which its bytes can leave, one 4-byte output word a cycle, which is the most
+bins per cycle that any design could reach on it.
+
 The target of 1.5 bins per cycle holds for each reference encoder stream at
 QP 22 and below on the textured clips, measured by
 ``cabac_target_throughput_NAME``. x265_pb10_amp_tskip is left out, because its
@@ -537,17 +570,18 @@ transform and quantization). The slice QPs in the table are those of the
 slice records. x265 moves the slice QP away from ``--qp`` by slice type, and
 codes its I slices three below it.
 
-=====================  ========  =======  =======  ======  =============  =======  =========
-Stream                 Slice QP  Bins     Cycles   Bins    Context-coded  Bypass   Terminate
-                                                   per
-                                                   cycle
-=====================  ========  =======  =======  ======  =============  =======  =========
-x265_i_wpp_qp22        19        51,850   19,367   2.677   27,965         23,867   18
-x265_slices_wpp_qp18   15 to 20  96,108   34,589   2.779   49,936         46,043   129
-x265_noise_lossless    1         279,886  52,090   5.373   42,195         237,627  64
-hm_pcm_patch           8, 9      230,974  56,469   4.090   55,225         175,528  221
-hm_b_cabac_init        18, 19    55,464   22,793   2.433   34,251         21,129   84
-=====================  ========  =======  =======  ======  =============  =======  =========
+=====================  ========  =======  =======  ======  =============  =======  =========  ======
+Stream                 Slice QP  Bins     Cycles   Bins    Context-coded  Bypass   Terminate  Output
+                                                   per                                        bits
+                                                   cycle                                      per
+                                                                                              cycle
+=====================  ========  =======  =======  ======  =============  =======  =========  ======
+x265_i_wpp_qp22        19        51,850   19,367   2.677   27,965         23,867   18         2.396
+x265_slices_wpp_qp18   15 to 20  96,108   34,589   2.779   49,936         46,043   129        2.446
+x265_noise_lossless    1         279,886  52,090   5.373   42,195         237,627  64         4.645
+hm_pcm_patch           8, 9      230,974  56,469   4.090   55,225         175,528  221        4.019
+hm_b_cabac_init        18, 19    55,464   22,793   2.433   34,251         21,129   84         2.219
+=====================  ========  =======  =======  ======  =============  =======  =========  ======
 
 ``make test-cabac-target-throughput-long`` measures the same, outside CI, on
 the streams of the long set whose settings give QP 22 and below, besides the
@@ -555,25 +589,29 @@ five above. It prints one line per stream into
 ``build/results-cabac-target-long.txt``. x265_slices4_qg8 (crf 22) and
 x265_b_ref4_merge5 (crf 20) are left out, because their slice QPs are 27 and
 25 to 28. The target is missed on hm_pcm32_main10, in which every CTU is one
-32x32 PCM CU. Of its 24,612 bytes of slice data, 24,576 are PCM samples,
-written at about one byte per cycle, and it codes only 105 bins. The miss is
-listed in ``dv/known_issues.txt``.
+32x32 PCM CU. Its 24,612 bytes of slice data carry only 105 bins, and at one
+output word a cycle they need at least 6,153 cycles, so no design reaches more
+than 0.017 bins per cycle on this stream. The design takes 24,717 cycles, about
+one byte a cycle, and writes 7.966 output bits per cycle. The miss is listed in
+``dv/known_issues.txt``. The bound of every other stream's content is 32.6 to
+38.6 bins per cycle.
 
-=====================  ==========  =======  =======  ======  =============  =======  =========
-Stream                 Slice QP    Bins     Cycles   Bins    Context-coded  Bypass   Terminate
-                                                     per
-                                                     cycle
-=====================  ==========  =======  =======  ======  =============  =======  =========
-x265_i_ctu16_qp12      9           328,499  93,805   3.502   118,457        209,721  321
-x265_grain10_qp8       5 to 8      245,409  63,761   3.849   76,478         168,910  21
-x265_lossless10        4           462,711  92,854   4.983   83,770         378,927  14
-x265_plain             21          64,501   24,838   2.597   37,071         27,406   24
-x265_b_tools           17 to 20    102,279  38,315   2.669   55,861         46,376   42
-hm_tiles_uniform       22, 23      59,838   26,466   2.261   38,602         21,018   218
-hm_pcm32_main10        4, 5        105      24,717   0.004   73             0        32
-hm_qp_minus12          -12         269,007  57,141   4.708   54,148         214,835  24
-hm_b_two_refs          22, 23      41,328   18,216   2.269   27,914         13,330   84
-=====================  ==========  =======  =======  ======  =============  =======  =========
+=====================  ==========  =======  =======  ======  =============  =======  =========  ======
+Stream                 Slice QP    Bins     Cycles   Bins    Context-coded  Bypass   Terminate  Output
+                                                     per                                        bits
+                                                     cycle                                      per
+                                                                                                cycle
+=====================  ==========  =======  =======  ======  =============  =======  =========  ======
+x265_i_ctu16_qp12      9           328,499  93,805   3.502   118,457        209,721  321        3.077
+x265_grain10_qp8       5 to 8      245,409  63,761   3.849   76,478         168,910  21         3.194
+x265_lossless10        4           462,711  92,854   4.983   83,770         378,927  14         4.214
+x265_plain             21          64,501   24,838   2.597   37,071         27,406   24         2.296
+x265_b_tools           17 to 20    102,279  38,315   2.669   55,861         46,376   42         2.357
+hm_tiles_uniform       22, 23      59,838   26,466   2.261   38,602         21,018   218        2.056
+hm_pcm32_main10        4, 5        105      24,717   0.004   73             0        32         7.966
+hm_qp_minus12          -12         269,007  57,141   4.708   54,148         214,835  24         3.905
+hm_b_two_refs          22, 23      41,328   18,216   2.269   27,914         13,330   84         2.054
+=====================  ==========  =======  =======  ======  =============  =======  =========  ======
 
 ``cabac_throughput`` measures the same on three generated 128x64 pictures of
 dense residuals, also against 1.5 bins per cycle: 3.612 bins per cycle on the I
@@ -625,7 +663,9 @@ Coverage
 files and checks its cover points with Verilator 5.052. Its runs are listed in
 ``COV_CABAC_RUNS`` of ``dv/coverage/coverage.mk``. They were chosen from
 ``make coverage-all`` by the points that each run adds per second of run time,
-and ``cabac_counter_clear``, ``cabac_error_clear``, ``cabac_est_corners`` and
+before the 11 unit tests of the estimator, the syntax unit and the context unit
+ran in Verilator, and those 11 are all run. ``cabac_counter_clear``,
+``cabac_error_clear``, ``cabac_est_corners`` and
 ``cabac_record_kinds`` are always run, because they alone reach the register
 unit's two clear cover points, the 32x32 chroma estimate and the checks of the
 estimator and the syntax unit that they target. The goal is 90% of lines and of
@@ -647,49 +687,55 @@ merge, registers, package and top  181 of 181, 100%       50 of 50, 100%
 coder                              2,971 of 2,974, 99.9%  862 of 862, 100%
 =================================  =====================  =================
 
-Every one of the 33 cover points of the checkers in ``dv/cabac/sva``, counted
-per bound instance, and of the 105 points of
+Every one of the 44 cover points of the checkers in ``dv/cabac/sva``, counted
+per bound instance, and of the 111 points of
 ``dv/coverage/cabac_cover_points.txt`` is hit. One part of the estimator is
 not reached: the syntax request check on ``log2_min_cb_size`` below 3 and
 ``log2_cb_size`` above 6 or below ``log2_min_cb_size``, which no test sends.
 
-The unit testbenches of the estimator, the syntax unit and the context unit
-(the 11 tests of ``COV_CABAC_VERILATOR_FAILS``) pass in the simulator but fail
-in Verilator, with first failures "ready or valid in reset" at cycle 0,
-different bins and different snapshot states. They are left out of the
-coverage runs. The cause has not been found. The context checker counts the
-busy cycles of an initialization instead of matching them with a ranged
-repetition, which Verilator 5.052 fails on its shortest match, so every
-build checks the same property.
+The unit tests of the estimator, the syntax unit and the context unit used to
+fail in Verilator alone. The three causes, all in their testbenches, are given
+under Unit testbenches, and none was in the units. The context checker counts
+the busy cycles of an initialization instead of matching them with a ranged
+repetition, which Verilator 5.052 fails on its shortest match, so every build
+checks the same property.
 
 Results
 -------
 
-These runs were made on the RTL of main after the coder's mutants were
-merged. ``make test-cabac`` and ``make coverage-cabac`` were run with the
-testbench of this document, and the others with the testbench before the
-clear, record kind and estimator corner tests were added.
+``make test-cabac``, ``make coverage-cabac``,
+``make test-cabac-target-throughput-long`` and the mutants of the unit tests
+below were run on the coder's RTL of commit 0d17dd3 with the testbench of this
+document. The other runs were made on the RTL of main after the coder's
+mutants were merged, with the testbench before the clear, record kind and
+estimator corner tests were added.
 
 * ``make test-cabac``: all 89 tests pass, the top-level tests, the stream and
   parser tests and the unit tests. The throughput tests meet their limits with
   the figures under Targets, and the unit rate tests measured 2.00 context
   bins per cycle (cabac_bac_rate), 2.66 to 5.54 bins per cycle on dense 32x32
   blocks (cabac_residual) and one record per cycle at every TU size
-  (cabac_estimate_throughput). The target took 1 minute 42 seconds with four
-  jobs and a built model.
-* ``make coverage-cabac``: passes with the figures under Coverage. Its 16 runs
-  pass, and the target took 41 seconds with four jobs and a built model.
+  (cabac_estimate_throughput). The target took 6 minutes 9 seconds with two
+  jobs, the reference streams encoded and parsed in the run.
+* ``make coverage-cabac``: passes with the figures under Coverage. Its 27 runs
+  pass, and the target took 7 minutes with two jobs, most of it to build the
+  models.
+* ``make test-cabac-target-throughput-long``: 13 of the 14 streams meet 1.5
+  bins per cycle, and hm_pcm32_main10 misses it, with the figures under
+  Targets.
+* ``dv/mutants/run.sh`` on the 20 rows whose tests are unit tests of the
+  estimator, the syntax unit and the context unit (M034, M036 to M038, M043 to
+  M045, M048, M049 and M051 to M061): all 20 are killed, each by a failed
+  check and none by a time limit.
 * ``make test-cabac-top-streams-long``: all 31 streams pass. The design
   reproduced the slice data of every stream byte for byte, and the parser
   decoded the design's bytes back into the records.
-* ``make test-cabac-target-throughput-long``: 13 of the 14 streams meet 1.5
-  bins per cycle, and hm_pcm32_main10 misses it.
 * The eight formal tasks of the coder, run one by one with SymbiYosys as
   ``make formal`` runs them, pass. The prove tasks of cabac_merge,
   cabac_framing, cabac_progress and cabac_bac_range took 1, 4, 16 and 29
   seconds, and the slowest cover task (cabac_progress) 101 seconds.
-* ``dv/mutants/run.sh`` on rows M033 to M062, as ``make mutants`` runs them:
-  29 are killed by their tests, M062 is proved equivalent (k-induction closed
+* ``dv/mutants/run.sh`` on rows M033 to M062, as ``make mutants`` runs them,
+  with the earlier testbench: 29 are killed by their tests, M062 is proved equivalent (k-induction closed
   at depth 2), and none survives.
 * The parser's re-encoder reproduced byte for byte the model's substreams of
   60 record files written by ``--test write_file`` with seeds 1 to 60, three
