@@ -923,7 +923,7 @@ void test_estimate_corners(Harness& h) {
 }
 
 // COUNTER_CLEAR written back to back while CTUs complete and bytes, reports and results leave,
-// so clears meet counter events at every cycle offset
+// so clears meet counter events at every cycle offset, then at set offsets around a CTU count
 void test_counter_clear(Harness& h) {
   Generator& g = h.generator();
   for (int round = 0; round < h.options().slices; ++round) {
@@ -935,6 +935,25 @@ void test_counter_clear(Harness& h) {
     h.check_counters(false);
   }
 
+  // a clear at each of twelve offsets around the count of a picture's only CTU
+  for (int wait = 0; wait < 12; ++wait) {
+    SliceRecord s = slice_for(h, -1, 4, 16, 16);
+    const std::vector<Word> records = g.picture(s, LayoutSpec(), random_knobs(h));
+    h.send(std::vector<Word>(records.begin(), records.end() - 1));
+    while (h.records_pending() > 0) h.cycle();
+    h.run(400);
+    h.hold_records(true);
+    h.send(std::vector<Word>(records.end() - 1, records.end()));
+    h.set_record_idle(0);
+    h.start_write(reg::kCounterClear, 1, 8);
+    h.run(uint64_t(wait));
+    h.hold_records(false);
+    while (h.records_pending() > 0 || !h.apb_done()) h.cycle();
+    h.set_record_idle(h.options().rec_idle);
+    h.drain();
+    h.check_counters(false);
+  }
+
   // BIN_COUNT from an idle clear
   h.write(reg::kCounterClear, 1);
   SliceRecord s = slice_for(h, -1, 0, 96, 64);
@@ -942,13 +961,13 @@ void test_counter_clear(Harness& h) {
   end_checks(h);
 }
 
-// IRQ_STATUS.ERROR written at twelve offsets around the acceptance of a record error, so a
-// clear meets the error's own register event
+// IRQ_STATUS.ERROR written at each of twelve offsets around the acceptance of each kind of
+// record error, so a clear meets the error's own register event
 void test_error_clear(Harness& h) {
   Generator& g = h.generator();
   const int kinds[] = {kErrorRecord, kErrorSlice, kErrorCtu, kErrorCu,
                        kErrorTu,     kErrorGroup, kErrorPcm, kErrorParity};
-  for (int round = 0; round < 6 * h.options().slices; ++round) {
+  for (int round = 0; round < 12 * h.options().slices; ++round) {
     const int kind = kinds[round % 8];
     int ctb_x = 0;
     int ctb_y = 0;
@@ -966,7 +985,7 @@ void test_error_clear(Harness& h) {
 
     h.set_record_idle(0);
     h.start_write(reg::kIrqStatus, reg::kIrqError, 8);
-    h.run(uint64_t(round % 12));
+    h.run(uint64_t(round / 8 % 12));
     h.hold_records(false);
     const size_t errors = h.model().errors.size();
     while (h.model().errors.size() == errors || !h.apb_done()) h.cycle();
@@ -1205,8 +1224,17 @@ void test_file(Harness& h) {
   if (!h.options().output.empty()) h.write_output(h.options().output);
 }
 
+// Real-time rate of the plan, 4320p30 at the Level 6.1 High tier rate of 480 Mbit/s, in output
+// bits per cycle at the motion-estimation block's 1,975 cycles per CTU
+constexpr double kRateBudgetBitsPerCtu = 480e6 / (30.0 * 120 * 68);
+constexpr double kRateBudgetBitsPerCycle = kRateBudgetBitsPerCtu / 1975;
+constexpr int kOutputWordBytes = 4;
+
 // Bins per cycle of a reference encoder stream, from the first record accepted to the last
 // byte, with a record offered every cycle and the output and report streams always ready.
+// Also printed are the most bins per cycle that the stream's content allows, its bins over the
+// fewest cycles in which its bytes can leave at one output word a cycle, and the output bits
+// per cycle beside the real-time rate.
 void test_stream_throughput(Harness& h) {
   const RecordFile file = read_record_file(h.options().records);
   check_reference(h, file);
@@ -1235,14 +1263,20 @@ void test_stream_throughput(Harness& h) {
   const uint64_t bypass = after.bypass - before.bypass;
   const uint64_t terminate = after.terminate - before.terminate;
   const uint64_t bins = context + bypass + terminate;
+  const uint64_t bytes = h.bytes_seen - bytes_before;
   const double rate = double(bins) / double(cycles);
+  const uint64_t fewest_cycles = (bytes + kOutputWordBytes - 1) / kOutputWordBytes;
+  const double bound = fewest_cycles ? double(bins) / double(fewest_cycles) : 0;
   std::printf("%s: slice QP %d to %d, %llu records, %llu bytes, %llu bins in %llu cycles, "
-              "%.3f bins per cycle (context %llu, bypass %llu, terminate %llu)\n",
+              "%.3f bins per cycle (context %llu, bypass %llu, terminate %llu), bound of its "
+              "bytes at %d a cycle %.3f bins per cycle, %.3f output bits per cycle (real-time "
+              "rate %.3f)\n",
               h.options().name.c_str(), qp_low, qp_high,
-              (unsigned long long)h.records_accepted,
-              (unsigned long long)(h.bytes_seen - bytes_before), (unsigned long long)bins,
-              (unsigned long long)cycles, rate, (unsigned long long)context,
-              (unsigned long long)bypass, (unsigned long long)terminate);
+              (unsigned long long)h.records_accepted, (unsigned long long)bytes,
+              (unsigned long long)bins, (unsigned long long)cycles, rate,
+              (unsigned long long)context, (unsigned long long)bypass,
+              (unsigned long long)terminate, kOutputWordBytes, bound,
+              8.0 * double(bytes) / double(cycles), kRateBudgetBitsPerCycle);
   if (rate < h.options().target) {
     char text[96];
     std::snprintf(text, sizeof text, "coding throughput %.3f bins per cycle, target %.2f", rate,
