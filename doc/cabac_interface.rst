@@ -525,7 +525,11 @@ record is accepted.
 
 A CTU is counted, and an error is captured, two cycles after its record is
 accepted, or three for an error found in a CU record, so a clear that
-completes in that window does not see it.
+completes in that window does not see it. An abort is captured within four
+cycles of the write that sets ABORT, and whether a clear in that window sees
+it is free. An IRQ_STATUS bit whose event falls in the cycle of its clear
+stays set, and an error in the cycle of a clear of IRQ_STATUS.ERROR is
+captured in ERROR_INFO as the first error after that clear.
 
 ERROR_INFO captures the kind and the CTB address of the first error after it
 was last cleared, and is cleared when IRQ_STATUS.ERROR is written with 1. Its
