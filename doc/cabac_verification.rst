@@ -516,7 +516,7 @@ M034   estimate   control    alt_cabac_estimate.sv:68                invert     
 M035   residual   control    alt_cabac_residual_emit.sv:129          invert      cabac_residual_random
 M036   context    control    alt_cabac_context.sv:91                 const_bit   cabac_context_reset
 M037   estimate   control    alt_cabac_estimate.sv:386               invert      cabac_estimate_reset_malformed
-M038   estimate   control    alt_cabac_estimate_residual.sv:658      invert      cabac_estimate_throughput
+M038   estimate   control    alt_cabac_estimate_residual.sv:653      invert      cabac_estimate_throughput
 M039   residual   control    alt_cabac_residual_rice.sv:196          drop_term   cabac_residual
 M040   bac        control    alt_cabac_bac_emit.sv:159               const_bit   cabac_bac_runs
 M041   residual   control    alt_cabac_residual_emit.sv:180          const_bit   cabac_residual_random
@@ -526,13 +526,13 @@ M044   estimate   datapath   alt_cabac_estimate.sv:218               const_bit  
 M045   estimate   datapath   alt_cabac_estimate.sv:292               const_bit   cabac_estimate_reset_malformed
 M046   bac        datapath   alt_cabac_bac_low.sv:68                 and_or      cabac_bac_backpressure
 M047   residual   datapath   alt_cabac_residual_front.sv:63          add_sub     cabac_residual
-M048   estimate   datapath   alt_cabac_estimate_syntax.sv:229        relational  cabac_estimate_reset_malformed
+M048   estimate   datapath   alt_cabac_estimate_syntax.sv:224        relational  cabac_estimate_reset_malformed
 M049   estimate   datapath   alt_cabac_estimate.sv:166               invert      cabac_estimate_random_reset
 M050   bac        datapath   alt_cabac_bac.sv:55                     drop_term   cabac_bac_rate
-M051   estimate   datapath   alt_cabac_estimate_residual.sv:208      const_bit   cabac_estimate_throughput
-M052   estimate   datapath   alt_cabac_estimate_residual.sv:107      eq_ne       cabac_estimate_throughput
-M053   estimate   datapath   alt_cabac_estimate_residual.sv:264      add_sub     cabac_estimate_throughput
-M054   estimate   datapath   alt_cabac_estimate_syntax.sv:228        const_bit   cabac_estimate_reset_malformed
+M051   estimate   datapath   alt_cabac_estimate_residual.sv:203      const_bit   cabac_estimate_throughput
+M052   estimate   datapath   alt_cabac_estimate_residual.sv:102      eq_ne       cabac_estimate_throughput
+M053   estimate   datapath   alt_cabac_estimate_residual.sv:259      add_sub     cabac_estimate_throughput
+M054   estimate   datapath   alt_cabac_estimate_syntax.sv:223        const_bit   cabac_estimate_reset_malformed
 M055   syntax     control    alt_cabac_syntax_front.sv:414           invert      cabac_syntax
 M056   syntax     control    alt_cabac_syntax_neighbour.sv:59        and_or      cabac_syntax_ready
 M057   syntax     control    alt_cabac_syntax_pu_bins.sv:42          add_sub     cabac_syntax
