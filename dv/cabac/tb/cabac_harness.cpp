@@ -478,7 +478,7 @@ void Harness::note_write(const ApbRequest& request) {
     errors_racing_ = 0;
     for (const auto& captured : error_edges_) {
       if (captured.second < edge) ++errors_at_clear_;
-      else if (captured.first <= edge) ++errors_racing_;
+      else if (captured.first < edge) ++errors_racing_;
       if (captured.first != captured.second) continue;
       if (edge + 1 == captured.first) error_clear_covers_.push_back("error clear one cycle before its capture");
       if (edge == captured.first) error_clear_covers_.push_back("error clear at its capture");
@@ -521,7 +521,8 @@ void Harness::abort() {
   write(reg::kControl, control | reg::kAbort);
   model_.abort();
   const uint64_t written = cycle_ - 1;
-  error_edges_.resize(model_.errors.size(), {written + 1, written + kAbortWindow - 1});
+  error_edges_.resize(model_.errors.size(), {written + 1, written + kAbortWindow});
+  last_abort_edge = written;
 }
 
 void Harness::quiet(uint64_t cycles) { run(cycles); }
@@ -937,7 +938,7 @@ void Harness::check_errors() {
     return;
   }
 
-  // with errors racing the clear, ERROR_INFO may hold any of them or the first one after
+  // with an abort racing the clear, ERROR_INFO may hold it or the first error after it
   const size_t last = std::min(sure, raised - 1);
   for (size_t i = first; i <= last; ++i) {
     const cabac::ErrorEvent& event = model_.errors[i];

@@ -44,15 +44,14 @@ constexpr uint32_t kIrqEstimateError = 1u << 2;
 }  // namespace reg
 
 // Edges from the acceptance of a record to its CTU count and to the capture of its error, as the
-// interface gives them. A counter event at the edge of a clear is lost. The interface does not
-// order an error capture and a clear of IRQ_STATUS.ERROR at one edge, so the checks accept
-// either outcome there.
+// interface gives them. A counter event at the edge of a clear is lost, and an error captured at
+// the edge of a clear of IRQ_STATUS.ERROR is kept as the first error after it.
 constexpr uint64_t kCtuCountDelay = 2;
 constexpr uint64_t kErrorDelay = 2;
 constexpr uint64_t kCuErrorDelay = 3;
 
-// The interface gives no delay for an abort. An abort written fewer than this many cycles before
-// a clear may be cleared or not.
+// An abort is captured at one of the edges up to this many after its write, so only a clear
+// within them may miss it.
 constexpr uint64_t kAbortWindow = 4;
 
 struct TestFailure : std::runtime_error {
@@ -194,6 +193,8 @@ class Harness {
   size_t records_pending() const { return records_.size(); }
   size_t requests_pending() const { return requests_.size(); }
   void abort();
+  // edge at which the last write of ABORT completed
+  uint64_t last_abort_edge = 0;
   // runs until every record and request is taken and every expected output has left
   void drain(uint64_t limit = 0);
   void quiet(uint64_t cycles);

@@ -650,6 +650,49 @@ void test_abort(Harness& h) {
     h.check_error_info(kErrorAbort, event.ctb_x, event.ctb_y);
     h.write(reg::kIrqStatus, 0x7);
   }
+
+  // an abort cleared three to eight edges after its write, in mid-slice and between slices. A
+  // clear from the fifth edge on must see it.
+  for (uint64_t after = 3; after <= 8; ++after) {
+    SliceRecord s = slice_for(h, -1, 4, 64, 48);
+    const std::vector<Word> records = g.picture(s, LayoutSpec(), random_knobs(h));
+    const size_t cut = after % 2 ? records.size() / 2 : records.size();
+    h.send(std::vector<Word>(records.begin(), records.begin() + long(cut)));
+    h.hold_records(true);
+    h.send(std::vector<Word>(records.begin() + long(cut), records.end()));
+    h.drain();
+    h.run(100);
+    h.abort();
+    const uint64_t written = h.last_abort_edge;
+    h.start_write(reg::kIrqStatus, reg::kIrqError, int(after) - 3);
+    while (!h.apb_done()) h.cycle();
+    const uint64_t cleared = h.now() - 1;
+    if (cleared != written + after) {
+      h.fail("the clear completed " + std::to_string(cleared - written) +
+             " edges after the abort's write, not " + std::to_string(after));
+    }
+    if (after > kAbortWindow) {
+      const uint32_t irq = h.read(reg::kIrqStatus);
+      const uint32_t info = h.read(reg::kErrorInfo);
+      if ((irq & reg::kIrqError) || info != 0) {
+        h.fail("abort written at edge " + std::to_string(written) +
+               " and IRQ_STATUS.ERROR cleared " + std::to_string(after) +
+               " edges later: IRQ_STATUS " + hex(irq) + ", ERROR_INFO " + hex(info) +
+               ", expected both 0 because the abort is captured within " +
+               std::to_string(kAbortWindow) + " cycles of its write");
+      }
+    } else {
+      h.check_errors();
+    }
+    const uint32_t status = h.read(reg::kStatus);
+    h.check(status & reg::kDropping, "STATUS " + hex(status) + " not dropping after an abort");
+    h.hold_records(false);
+    SliceRecord next = slice_for(h, -1, 4, 32, 32);
+    h.send(g.picture(next, LayoutSpec(), random_knobs(h)));
+    h.drain();
+    h.check_errors();
+    h.write(reg::kIrqStatus, 0x7);
+  }
   end_checks(h);
 }
 
@@ -962,7 +1005,7 @@ void test_counter_clear(Harness& h) {
 }
 
 // IRQ_STATUS.ERROR written at each of twelve offsets around the acceptance of each kind of
-// record error, so a clear meets the error's own register event
+// record error, so a clear meets the error's own register event, which must then stay set
 void test_error_clear(Harness& h) {
   Generator& g = h.generator();
   const int kinds[] = {kErrorRecord, kErrorSlice, kErrorCtu, kErrorCu,
