@@ -145,10 +145,10 @@ Checks
   as the interface gives them. After a COUNTER_CLEAR, CTU_COUNT must hold
   exactly the CTUs counted after the clear's edge, because a count at that edge
   is lost. After a clear of IRQ_STATUS.ERROR, the bit and ERROR_INFO must hold
-  exactly the errors captured after the clear's edge. The interface does not
-  order a capture and a clear at the same edge, so either outcome is accepted
-  there, and it gives no delay for an abort, so an abort written less than four
-  cycles before a clear may be cleared or not. When IRQ_STATUS.ERROR reads 0,
+  exactly the errors captured at or after the clear's edge, because an error
+  captured at that edge is the first one after the clear. An abort is captured
+  at one of the four edges after its write, so only a clear at the second to
+  fourth of them may find it or not. When IRQ_STATUS.ERROR reads 0,
   ERROR_INFO must read 0. BIN_COUNT is not checked after a clear written in
   traffic, because the model counts bins when their records are accepted and
   the design when it codes them.
@@ -334,7 +334,8 @@ cabac_errors                   every error kind 1 to 8, each followed by a valid
 cabac_c3_parity_last           review case C3: a parity error in the last group of a slice and
                                a valid slice at once, under five backpressure patterns
 cabac_c4_abort                 review case C4: eight aborts at random record positions, between
-                               slices and after a whole slice, each followed by a valid slice
+                               slices and after a whole slice, each followed by a valid slice,
+                               then six aborts cleared three to eight cycles after their write
 cabac_counter_clear            COUNTER_CLEAR written back to back while CTUs complete and
                                bytes, reports and results leave, a clear at each of twelve
                                offsets around the count of a lone CTU, then a clear when idle
@@ -703,19 +704,21 @@ checks the same property.
 Results
 -------
 
-``make test-cabac``, ``make coverage-cabac``,
-``make test-cabac-target-throughput-long`` and the mutants of the unit tests
-below were run on the coder's RTL of commit 0d17dd3 with the testbench of this
-document. The other runs were made on the RTL of main after the coder's
-mutants were merged, with the testbench before the clear, record kind and
-estimator corner tests were added.
+``make test-cabac`` and the re-anchored mutants below were run on the coder's
+RTL of commit 82e3991 with the testbench of this document.
+``make coverage-cabac``, ``make test-cabac-target-throughput-long`` and the
+mutants of the unit tests were run on the RTL of commit 0d17dd3, with the
+testbench before the exact checks of an error capture at the edge of its clear
+and of the abort's window were added. The other runs were made on the RTL of
+main after the coder's mutants were merged, with the testbench before the
+clear, record kind and estimator corner tests were added.
 
 * ``make test-cabac``: all 89 tests pass, the top-level tests, the stream and
   parser tests and the unit tests. The throughput tests meet their limits with
   the figures under Targets, and the unit rate tests measured 2.00 context
   bins per cycle (cabac_bac_rate), 2.66 to 5.54 bins per cycle on dense 32x32
   blocks (cabac_residual) and one record per cycle at every TU size
-  (cabac_estimate_throughput). The target took 6 minutes 9 seconds with two
+  (cabac_estimate_throughput). The target took 7 minutes 26 seconds with two
   jobs, the reference streams encoded and parsed in the run.
 * ``make coverage-cabac``: passes with the figures under Coverage. Its 27 runs
   pass, and the target took 7 minutes with two jobs, most of it to build the
@@ -727,6 +730,9 @@ estimator corner tests were added.
   estimator, the syntax unit and the context unit (M034, M036 to M038, M043 to
   M045, M048, M049 and M051 to M061): all 20 are killed, each by a failed
   check and none by a time limit.
+* ``dv/mutants/run.sh M038 M048 M051 M052 M053 M054``, after ``--anchor``
+  moved these rows to the lines where their text now sits: each was applied at
+  its new line and killed by its test.
 * ``make test-cabac-top-streams-long``: all 31 streams pass. The design
   reproduced the slice data of every stream byte for byte, and the parser
   decoded the design's bytes back into the records.
