@@ -145,10 +145,10 @@ Checks
   as the interface gives them. After a COUNTER_CLEAR, CTU_COUNT must hold
   exactly the CTUs counted after the clear's edge, because a count at that edge
   is lost. After a clear of IRQ_STATUS.ERROR, the bit and ERROR_INFO must hold
-  exactly the errors captured after the clear's edge. The interface does not
-  order a capture and a clear at the same edge, so either outcome is accepted
-  there, and it gives no delay for an abort, so an abort written less than four
-  cycles before a clear may be cleared or not. When IRQ_STATUS.ERROR reads 0,
+  exactly the errors captured at or after the clear's edge, because an error
+  captured at that edge is the first one after the clear. An abort is captured
+  at one of the four edges after its write, so only a clear at the second to
+  fourth of them may find it or not. When IRQ_STATUS.ERROR reads 0,
   ERROR_INFO must read 0. BIN_COUNT is not checked after a clear written in
   traffic, because the model counts bins when their records are accepted and
   the design when it codes them.
@@ -334,7 +334,8 @@ cabac_errors                   every error kind 1 to 8, each followed by a valid
 cabac_c3_parity_last           review case C3: a parity error in the last group of a slice and
                                a valid slice at once, under five backpressure patterns
 cabac_c4_abort                 review case C4: eight aborts at random record positions, between
-                               slices and after a whole slice, each followed by a valid slice
+                               slices and after a whole slice, each followed by a valid slice,
+                               then six aborts cleared three to eight cycles after their write
 cabac_counter_clear            COUNTER_CLEAR written back to back while CTUs complete and
                                bytes, reports and results leave, a clear at each of twelve
                                offsets around the count of a lone CTU, then a clear when idle
@@ -516,7 +517,7 @@ M034   estimate   control    alt_cabac_estimate.sv:68                invert     
 M035   residual   control    alt_cabac_residual_emit.sv:129          invert      cabac_residual_random
 M036   context    control    alt_cabac_context.sv:91                 const_bit   cabac_context_reset
 M037   estimate   control    alt_cabac_estimate.sv:386               invert      cabac_estimate_reset_malformed
-M038   estimate   control    alt_cabac_estimate_residual.sv:658      invert      cabac_estimate_throughput
+M038   estimate   control    alt_cabac_estimate_residual.sv:653      invert      cabac_estimate_throughput
 M039   residual   control    alt_cabac_residual_rice.sv:196          drop_term   cabac_residual
 M040   bac        control    alt_cabac_bac_emit.sv:159               const_bit   cabac_bac_runs
 M041   residual   control    alt_cabac_residual_emit.sv:180          const_bit   cabac_residual_random
@@ -526,13 +527,13 @@ M044   estimate   datapath   alt_cabac_estimate.sv:218               const_bit  
 M045   estimate   datapath   alt_cabac_estimate.sv:292               const_bit   cabac_estimate_reset_malformed
 M046   bac        datapath   alt_cabac_bac_low.sv:68                 and_or      cabac_bac_backpressure
 M047   residual   datapath   alt_cabac_residual_front.sv:63          add_sub     cabac_residual
-M048   estimate   datapath   alt_cabac_estimate_syntax.sv:229        relational  cabac_estimate_reset_malformed
+M048   estimate   datapath   alt_cabac_estimate_syntax.sv:224        relational  cabac_estimate_reset_malformed
 M049   estimate   datapath   alt_cabac_estimate.sv:166               invert      cabac_estimate_random_reset
 M050   bac        datapath   alt_cabac_bac.sv:55                     drop_term   cabac_bac_rate
-M051   estimate   datapath   alt_cabac_estimate_residual.sv:208      const_bit   cabac_estimate_throughput
-M052   estimate   datapath   alt_cabac_estimate_residual.sv:107      eq_ne       cabac_estimate_throughput
-M053   estimate   datapath   alt_cabac_estimate_residual.sv:264      add_sub     cabac_estimate_throughput
-M054   estimate   datapath   alt_cabac_estimate_syntax.sv:228        const_bit   cabac_estimate_reset_malformed
+M051   estimate   datapath   alt_cabac_estimate_residual.sv:203      const_bit   cabac_estimate_throughput
+M052   estimate   datapath   alt_cabac_estimate_residual.sv:102      eq_ne       cabac_estimate_throughput
+M053   estimate   datapath   alt_cabac_estimate_residual.sv:259      add_sub     cabac_estimate_throughput
+M054   estimate   datapath   alt_cabac_estimate_syntax.sv:223        const_bit   cabac_estimate_reset_malformed
 M055   syntax     control    alt_cabac_syntax_front.sv:414           invert      cabac_syntax
 M056   syntax     control    alt_cabac_syntax_neighbour.sv:59        and_or      cabac_syntax_ready
 M057   syntax     control    alt_cabac_syntax_pu_bins.sv:42          add_sub     cabac_syntax
@@ -703,19 +704,21 @@ checks the same property.
 Results
 -------
 
-``make test-cabac``, ``make coverage-cabac``,
-``make test-cabac-target-throughput-long`` and the mutants of the unit tests
-below were run on the coder's RTL of commit 0d17dd3 with the testbench of this
-document. The other runs were made on the RTL of main after the coder's
-mutants were merged, with the testbench before the clear, record kind and
-estimator corner tests were added.
+``make test-cabac`` and the re-anchored mutants below were run on the coder's
+RTL of commit 82e3991 with the testbench of this document.
+``make coverage-cabac``, ``make test-cabac-target-throughput-long`` and the
+mutants of the unit tests were run on the RTL of commit 0d17dd3, with the
+testbench before the exact checks of an error capture at the edge of its clear
+and of the abort's window were added. The other runs were made on the RTL of
+main after the coder's mutants were merged, with the testbench before the
+clear, record kind and estimator corner tests were added.
 
 * ``make test-cabac``: all 89 tests pass, the top-level tests, the stream and
   parser tests and the unit tests. The throughput tests meet their limits with
   the figures under Targets, and the unit rate tests measured 2.00 context
   bins per cycle (cabac_bac_rate), 2.66 to 5.54 bins per cycle on dense 32x32
   blocks (cabac_residual) and one record per cycle at every TU size
-  (cabac_estimate_throughput). The target took 6 minutes 9 seconds with two
+  (cabac_estimate_throughput). The target took 7 minutes 26 seconds with two
   jobs, the reference streams encoded and parsed in the run.
 * ``make coverage-cabac``: passes with the figures under Coverage. Its 27 runs
   pass, and the target took 7 minutes with two jobs, most of it to build the
@@ -727,6 +730,9 @@ estimator corner tests were added.
   estimator, the syntax unit and the context unit (M034, M036 to M038, M043 to
   M045, M048, M049 and M051 to M061): all 20 are killed, each by a failed
   check and none by a time limit.
+* ``dv/mutants/run.sh M038 M048 M051 M052 M053 M054``, after ``--anchor``
+  moved these rows to the lines where their text now sits: each was applied at
+  its new line and killed by its test.
 * ``make test-cabac-top-streams-long``: all 31 streams pass. The design
   reproduced the slice data of every stream byte for byte, and the parser
   decoded the design's bytes back into the records.
