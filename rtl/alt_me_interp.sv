@@ -27,9 +27,9 @@ module alt_me_interp
   localparam int unsigned RowWidth = $clog2(Rows);
   localparam int unsigned CountWidth = $clog2(Rows + 1);
   localparam int unsigned Beats = (Rows + WinBanks - 1) / WinBanks;
-  localparam int unsigned BeatWidth = $clog2(Beats + 1);
   localparam int unsigned RawAddrWidth = Beats > 1 ? $clog2(Beats) : 1;
   localparam int unsigned BankBits = $clog2(WinBanks);
+  localparam int unsigned BeatSlots = 1 << (CountWidth - BankBits);
   localparam int unsigned HorzBanks = fme_buffer_banks(N);
   localparam int unsigned HorzShift = $clog2(HorzBanks);
   localparam int unsigned HorzBankBits = HorzBanks > 1 ? HorzShift : 1;
@@ -71,7 +71,7 @@ module alt_me_interp
   logic bitdepth10_q;
   logic parity_q;
   logic [Beats-1:0] beat_seen_q;
-  logic [Beats:0] beat_ready;
+  logic [BeatSlots-1:0] beat_ready;
   logic [Beats-1:0] beat_arrival;
   logic beats_complete;
 
@@ -95,6 +95,8 @@ module alt_me_interp
   logic [HorzBanks-1:0] vert_rd_en;
   logic [HorzBanks-1:0][HorzAddrWidth-1:0] vert_rd_addr;
   horz_row_t [HorzBanks-1:0] vert_rd_data;
+  horz_row_t [FilterTaps-1:0] vert_fill_rows;
+  horz_row_t vert_shift_row;
 
   // stream
   logic [PassWidth-1:0] stream_pass_q;
@@ -169,7 +171,10 @@ module alt_me_interp
   end
 
   assign beats_complete = &beat_seen_q;
-  assign beat_ready = {1'b0, beat_seen_q};
+  always_comb begin
+    beat_ready = '0;
+    beat_ready[Beats-1:0] = beat_seen_q;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -201,7 +206,7 @@ module alt_me_interp
 
   // horizontal pass, one row a cycle once its beat is in
   assign horz_issue = state_q != InterpIdle && horz_issue_row_q < CountWidth'(Rows) &&
-      beat_ready[BeatWidth'(horz_issue_row_q>>BankBits)];
+      beat_ready[horz_issue_row_q[CountWidth-1:BankBits]];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -338,6 +343,19 @@ module alt_me_interp
     if (emit_s1) stream_tag_s2 <= stream_tag_s1;
   end
 
+  // rows of the window's banks
+  if (HorzBanks > 1) begin : g_rotate
+    assign vert_shift_row = vert_rd_data[rotate_s1];
+    for (genvar position = 0; position < FilterTaps; position++) begin : g_fill_row
+      assign vert_fill_rows[position] = vert_rd_data[HorzShift'(32'(lower_s1)+position)];
+    end
+  end else begin : g_single
+    logic rotate_unused;
+    assign rotate_unused  = ^{rotate_s1, lower_s1};
+    assign vert_shift_row = vert_rd_data[0];
+    assign vert_fill_rows = {FilterTaps{vert_rd_data[0]}};
+  end
+
   // window of eight consecutive rows in tap order. a reversed pass, which turns f1 into f3,
   // fills and shifts it from the other end, to keep the mux off the filter's input path. a fill
   // starts at row 0 or 1, so its banks turn by the pass's lower bit alone.
@@ -346,18 +364,16 @@ module alt_me_interp
       if (fill_s1) begin
         for (int position = 0; position < FilterTaps; position++) begin
           if (32'(group_s1) == position >> HorzShift) begin
-            horz_row_t row;
-            row = vert_rd_data[HorzBankBits'((32'(lower_s1)+position)&(HorzBanks-1))];
-            if (reversed_s1) window_q[FilterTaps-1-position] <= row;
-            else window_q[position] <= row;
+            if (reversed_s1) window_q[FilterTaps-1-position] <= vert_fill_rows[position];
+            else window_q[position] <= vert_fill_rows[position];
           end
         end
       end else if (reversed_s1) begin
         for (int tap = FilterTaps - 1; tap > 0; tap--) window_q[tap] <= window_q[tap-1];
-        window_q[0] <= vert_rd_data[rotate_s1];
+        window_q[0] <= vert_shift_row;
       end else begin
         for (int tap = 0; tap < FilterTaps - 1; tap++) window_q[tap] <= window_q[tap+1];
-        window_q[FilterTaps-1] <= vert_rd_data[rotate_s1];
+        window_q[FilterTaps-1] <= vert_shift_row;
       end
     end
   end
