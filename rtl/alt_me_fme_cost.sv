@@ -3,6 +3,7 @@ module alt_me_fme_cost
   import alt_me_fme_pkg::*;
 #(
     parameter  int unsigned N      = 16,
+    parameter  int unsigned Lanes  = FracSteps,
     localparam int unsigned Phases = fme_phases(N)
 ) (
     input logic clk,
@@ -29,6 +30,13 @@ module alt_me_fme_cost
   localparam int unsigned ProductWidth = LambdaWidth + 6;
   localparam int unsigned RateWidth = ProductWidth + 1 - LambdaFracBits;
   localparam pu_size_e Size = pu_size_e'($clog2(N) - 3);
+  localparam int unsigned Groups = fme_lane_groups(Lanes);
+  localparam int unsigned GroupWidth = Groups > 1 ? $clog2(Groups) : 1;
+  localparam int unsigned GroupSlots = 1 << GroupWidth;
+
+  if (Lanes < 1 || Lanes > FracSteps) begin : g_lanes_check
+    $error("alt_me_fme_cost needs Lanes from 1 to %0d", FracSteps);
+  end
 
   // pass tag carried through the lanes
   typedef struct packed {
@@ -67,9 +75,10 @@ module alt_me_fme_cost
   logic row_valid_s1;
   me_fme_row_t row_s1;
   pass_tag_t row_tag;
+  logic [Phases-1:0][Lanes-1:0][N-1:0][SampleWidth-1:0] lane_pred;
   logic lane_valid;
   pass_tag_t lane_tag;
-  logic [Phases-1:0][FracSteps-1:0][DistBits-1:0] lane_dist;
+  logic [Phases-1:0][Lanes-1:0][DistBits-1:0] lane_dist;
 
   // rate and cost
   logic rate_busy;
@@ -79,7 +88,9 @@ module alt_me_fme_cost
   logic [1:0][FracSteps-1:0] excluded_y;
   logic pass_valid_s1;
   pass_tag_t pass_tag_s1;
-  logic [Phases-1:0][FracSteps-1:0][DistBits-1:0] pass_dist_s1;
+  logic [FracSteps-1:0] pass_steps_s1;
+  logic pass_complete_s1;
+  logic [Phases-1:0][Lanes-1:0][DistBits-1:0] pass_dist_s1;
   logic [Phases-1:0][FracSteps-1:0][RateWidth-1:0] pass_rate_in;
   logic [Phases-1:0][FracSteps-1:0][RateWidth-1:0] pass_rate_s1;
   logic [Phases-1:0][FracSteps-1:0] pass_eligible_in;
@@ -188,13 +199,65 @@ module alt_me_fme_cost
           phase_fy: row_s1.phase_fy
       };
 
+  // Lane groups. With fewer lanes than steps the interpolator sends each pass once for every
+  // group, and lane l of group g takes step g * Lanes + l. Both counters follow the pass order,
+  // the first at the lane inputs and the second at their outputs.
+  if (Groups > 1) begin : g_groups
+    logic [GroupWidth-1:0] lane_group_q;
+    logic [GroupWidth-1:0] pass_group_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lane_group_q <= '0;
+        pass_group_q <= '0;
+      end else begin
+        if (row_valid_s1 && row_s1.row == 6'(N - 1)) begin
+          lane_group_q <= lane_group_q == GroupWidth'(Groups - 1) ? '0 : lane_group_q + 1'b1;
+        end
+        if (lane_valid) begin
+          pass_group_q <= pass_group_q == GroupWidth'(Groups - 1) ? '0 : pass_group_q + 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (lane_valid) begin
+        for (int step = 0; step < FracSteps; step++) begin
+          pass_steps_s1[step] <= 32'(pass_group_q) == step / Lanes;
+        end
+        pass_complete_s1 <= pass_group_q == GroupWidth'(Groups - 1);
+      end
+    end
+
+    // a lane past the last step in the last group takes zeros, and its distortion is dropped
+    for (genvar phase = 0; phase < Phases; phase++) begin : g_pick_phase
+      for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+        logic [GroupSlots-1:0][N-1:0][SampleWidth-1:0] choice;
+
+        for (genvar group = 0; group < GroupSlots; group++) begin : g_group
+          if (group * Lanes + lane < FracSteps) begin : g_used
+            assign choice[group] = interp_cost_pred[phase][group*Lanes+lane];
+          end else begin : g_spare
+            assign choice[group] = '0;
+          end
+        end
+
+        assign lane_pred[phase][lane] = choice[lane_group_q];
+      end
+    end
+  end else begin : g_whole
+    assign lane_pred = interp_cost_pred;
+    assign pass_steps_s1 = '1;
+    assign pass_complete_s1 = 1'b1;
+  end
+
   for (genvar phase = 0; phase < Phases; phase++) begin : g_phase
-    for (genvar step = 0; step < FracSteps; step++) begin : g_step
+    for (genvar lane = 0; lane < Lanes; lane++) begin : g_step
       logic distortion_valid;
       pass_tag_t distortion_tag;
 
       // the lanes run in step, so the first one times them all
-      if (phase == 0 && step == 0) begin : g_lead
+      if (phase == 0 && lane == 0) begin : g_lead
         assign lane_valid = distortion_valid;
         assign lane_tag   = distortion_tag;
       end else begin : g_follow
@@ -214,11 +277,11 @@ module alt_me_fme_cost
           .in_satd         (context_q[row_s1.parity].fme_satd),
           .in_row          (row_s1.row),
           .in_tag          (row_tag),
-          .in_pred         (interp_cost_pred[phase][step]),
+          .in_pred         (lane_pred[phase][lane]),
           .in_cur          (cur_row_s1),
           .distortion_valid(distortion_valid),
           .distortion_tag  (distortion_tag),
-          .distortion      (lane_dist[phase][step])
+          .distortion      (lane_dist[phase][lane])
       );
     end
   end
@@ -270,7 +333,7 @@ module alt_me_fme_cost
       pass_valid_s2 <= 1'b0;
     end else begin
       pass_valid_s1 <= lane_valid;
-      pass_valid_s2 <= pass_valid_s1;
+      pass_valid_s2 <= pass_valid_s1 && pass_complete_s1;
     end
   end
 
@@ -283,11 +346,13 @@ module alt_me_fme_cost
     end
     if (pass_valid_s1) begin
       pass_tag_s2 <= pass_tag_s1;
-      pass_eligible_s2 <= pass_eligible_s1;
       for (int phase = 0; phase < Phases; phase++) begin
         for (int step = 0; step < FracSteps; step++) begin
-          pass_cost_s2[phase][step] <= CostWidth'(pass_dist_s1[phase][step]) +
-              CostWidth'(pass_rate_s1[phase][step]);
+          if (pass_steps_s1[step]) begin
+            pass_eligible_s2[phase][step] <= pass_eligible_s1[phase][step];
+            pass_cost_s2[phase][step] <= CostWidth'(pass_dist_s1[phase][step%Lanes]) +
+                CostWidth'(pass_rate_s1[phase][step]);
+          end
         end
       end
     end

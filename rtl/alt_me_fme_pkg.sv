@@ -46,6 +46,11 @@ package alt_me_fme_pkg;
     return n == 8 ? 4 : 7;
   endfunction
 
+  // passes of a cost unit built with fewer lanes than steps, each pass sent once a group
+  function automatic int unsigned fme_lane_groups(input int unsigned lanes);
+    return (FracSteps + lanes - 1) / lanes;
+  endfunction
+
   // Banks of the intermediate buffer. The vertical pass keeps its eight taps in a window that
   // takes one new row a cycle, so a bank count below eight costs 8 / banks - 1 fill cycles a
   // pass and lets the larger sizes use fewer, deeper memory macros.

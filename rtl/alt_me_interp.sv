@@ -2,8 +2,9 @@ module alt_me_interp
   import alt_me_pkg::*;
   import alt_me_fme_pkg::*;
 #(
-    parameter  int unsigned N      = 16,
-    localparam int unsigned Phases = fme_phases(N)
+    parameter  int unsigned N           = 16,
+    parameter  int unsigned PassRepeats = 1,
+    localparam int unsigned Phases      = fme_phases(N)
 ) (
     input logic clk,
     input logic rst_n,
@@ -105,6 +106,7 @@ module alt_me_interp
   logic stream_fill;
   logic stream_emit;
   logic stream_last;
+  logic pass_advance;
   logic [PuRowWidth-1:0] stream_pu_row;
   me_fme_pass_t stream_info;
   logic [RowWidth-1:0] stream_offset;
@@ -281,7 +283,7 @@ module alt_me_interp
   assign stream_issue = state_q == InterpStream;
   assign stream_fill = stream_step_q < RowWidth'(FillSteps);
   assign stream_pu_row = PuRowWidth'(stream_step_q - RowWidth'(FillSteps - 1));
-  assign stream_last = stream_issue && stream_pass_q == PassWidth'(Passes - 1) &&
+  assign stream_last = stream_issue && pass_advance && stream_pass_q == PassWidth'(Passes - 1) &&
       stream_step_q == RowWidth'(PassSteps - 1);
   assign stream_info = fme_pass(N, 32'(stream_pass_q));
 
@@ -296,6 +298,24 @@ module alt_me_interp
     else stream_offset = stream_step_q + RowWidth'(FilterTaps - FillSteps);
     stream_read_row = stream_offset + RowWidth'(stream_info.lower);
     stream_rotate   = HorzBankBits'(32'(stream_read_row) & (HorzBanks - 1));
+  end
+
+  // a cost unit built with fewer lanes than steps takes each pass several times in a row
+  if (PassRepeats > 1) begin : g_repeat
+    localparam int unsigned RepeatWidth = $clog2(PassRepeats);
+    logic [RepeatWidth-1:0] repeat_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        repeat_q <= '0;
+      end else if (stream_issue && stream_step_q == RowWidth'(PassSteps - 1)) begin
+        repeat_q <= pass_advance ? '0 : repeat_q + 1'b1;
+      end
+    end
+
+    assign pass_advance = repeat_q == RepeatWidth'(PassRepeats - 1);
+  end else begin : g_once
+    assign pass_advance = 1'b1;
   end
 
   always_comb begin
@@ -320,7 +340,7 @@ module alt_me_interp
       if (stream_issue) begin
         if (stream_step_q == RowWidth'(PassSteps - 1)) begin
           stream_step_q <= '0;
-          stream_pass_q <= stream_last ? '0 : stream_pass_q + 1'b1;
+          if (pass_advance) stream_pass_q <= stream_last ? '0 : stream_pass_q + 1'b1;
         end else begin
           stream_step_q <= stream_step_q + 1'b1;
         end

@@ -107,6 +107,7 @@ module alt_me_fme_cost_sva
   import alt_me_fme_pkg::*;
 #(
     parameter  int unsigned N          = 16,
+    parameter  int unsigned Lanes      = FracSteps,
     localparam int unsigned PuRowWidth = $clog2(N)
 ) (
     input logic       clk,
@@ -130,8 +131,9 @@ module alt_me_fme_cost_sva
     input logic       prefetch_active_q
 );
 
-  // the interpolator forwards a job one cycle after the engine's pulse
-  localparam int unsigned Budget = fme_budget(N) - 1;
+  // The interpolator forwards a job one cycle after the engine's pulse. A build with fewer lanes
+  // takes each pass once a lane group, so its bound is the budget times the groups.
+  localparam int unsigned Budget = fme_lane_groups(Lanes) * fme_budget(N) - 1;
 
   logic [31:0] cycle_q;
   logic [1:0][31:0] stamp_q;
@@ -267,7 +269,8 @@ bind alt_me_interp alt_me_interp_sva #(
 );
 
 bind alt_me_fme_cost alt_me_fme_cost_sva #(
-    .N(N)
+    .N    (N),
+    .Lanes(Lanes)
 ) u_alt_me_fme_cost_sva (
     .clk                   (clk),
     .rst_n                 (rst_n),

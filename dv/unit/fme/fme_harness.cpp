@@ -23,17 +23,24 @@
 #define FME_N 16
 #endif
 
+#ifndef FME_LANES
+#define FME_LANES 7
+#endif
+
 namespace {
 
 using fme_reference::Plane;
 
 constexpr int kN = FME_N;
+// a cost unit with fewer lanes takes each pass once for every group of lanes
+constexpr int kLanes = FME_LANES;
+constexpr int kGroups = (7 + kLanes - 1) / kLanes;
 constexpr int kRows = kN + 8;
 constexpr int kBanks = 16;
 constexpr int kBeats = (kRows + kBanks - 1) / kBanks;
 constexpr int kPicture = 256;
 
-int budget(int n) { return n == 8 ? 84 : n == 16 ? 190 : n == 32 ? 320 : 560; }
+int budget(int n) { return kGroups * (n == 8 ? 84 : n == 16 ? 190 : n == 32 ? 320 : 560); }
 
 // the larger sizes spend 3 or 7 cycles a pass refilling the vertical window from their
 // intermediate buffer of two banks or one
@@ -422,7 +429,7 @@ int fme_tb_step(int ready, int interp_busy, int fme_busy, int* job_valid, int* b
   } else {
     idle_cycles = 0;
   }
-  if (cycle > static_cast<uint64_t>(jobs_wanted) * 1000 + 10000) {
+  if (cycle > static_cast<uint64_t>(jobs_wanted) * 1000 * kGroups + 10000) {
     fail("time out");
     return 1;
   }
@@ -576,14 +583,17 @@ int main(int argc, char** argv) {
   for (const auto& by_metric : stats) {
     for (const Stats& stat : by_metric) worst_latency = std::max(worst_latency, stat.worst);
   }
-  if (best_interval == ~uint64_t{0}) {
+  if (kGroups > 1) {
+    std::printf("  %d lanes a phase, performance regression checks are for the full build\n",
+                kLanes);
+  } else if (best_interval == ~uint64_t{0}) {
     fail("performance regression check has fewer than two accepted jobs");
   } else if (best_interval > static_cast<uint64_t>(measured_interval(kN))) {
     fail("performance regression: shortest interval between accepted jobs above the measured one");
     std::printf("  %llu cycles, measured %d\n", static_cast<unsigned long long>(best_interval),
                 measured_interval(kN));
   }
-  if (worst_latency > static_cast<uint64_t>(measured_latency(kN))) {
+  if (kGroups == 1 && worst_latency > static_cast<uint64_t>(measured_latency(kN))) {
     fail("performance regression: worst job-to-result latency above the measured one");
     std::printf("  %llu cycles, measured %d\n", static_cast<unsigned long long>(worst_latency),
                 measured_latency(kN));
@@ -593,6 +603,10 @@ int main(int argc, char** argv) {
               model_disagreements);
 #endif
   const bool pass = failures == 0 && jobs_checked > 0;
-  std::printf("%s fme_n%d\n", pass ? "PASS" : "FAIL", kN);
+  if (kLanes < 7) {
+    std::printf("%s fme_lanes%d_n%d\n", pass ? "PASS" : "FAIL", kLanes, kN);
+  } else {
+    std::printf("%s fme_n%d\n", pass ? "PASS" : "FAIL", kN);
+  }
   return pass ? 0 : 1;
 }

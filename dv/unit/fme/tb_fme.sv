@@ -2,7 +2,8 @@ module tb_fme
   import alt_me_pkg::*;
   import alt_me_fme_pkg::*;
 #(
-    parameter int unsigned N = 16
+    parameter int unsigned N = 16,
+    parameter int unsigned LANES = FracSteps
 ) (
     input logic clk,
     input logic rst_n
@@ -81,7 +82,8 @@ module tb_fme
   me_cur_rd_t [CurReadLatency-1:0] cur_request_q;
 
   alt_me_interp #(
-      .N(N)
+      .N          (N),
+      .PassRepeats(fme_lane_groups(LANES))
   ) u_interp (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -102,7 +104,8 @@ module tb_fme
   );
 
   alt_me_fme_cost #(
-      .N(N)
+      .N    (N),
+      .Lanes(LANES)
   ) u_cost (
       .clk                   (clk),
       .rst_n                 (rst_n),

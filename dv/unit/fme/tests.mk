@@ -17,23 +17,30 @@ fme_n8_ARGS := +jobs=200 +seed=2 +reset_after=100
 fme_n32_ARGS := +jobs=60 +seed=3 +reset_after=30
 fme_n64_ARGS := +jobs=30 +seed=4 +reset_after=15
 
-# $(call fme_size,N) builds build/fme/nN/fme and adds the test fme_nN
-define fme_size
-.PHONY: $(BUILD)/fme/n$(1)/fme
-$(BUILD)/fme/n$(1)/fme:
-	@mkdir -p $(BUILD)/fme/n$(1)
-	@echo "model fme at N = $(1)"
-	@if ! $(SIM_VERILATE) $(SIM_MODEL_FLAGS) -GN=$(1) --top-module tb_fme \
-		--Mdir $(BUILD)/fme/n$(1) -o fme $(addprefix -CFLAGS ,$(fme_CFLAGS) -DFME_N=$(1)) \
-		$(fme_SOURCES) $(fme_HARNESS) > $(BUILD)/fme/n$(1)/build.log 2>&1; then \
-		rm -f $$@; echo "model fme at N = $(1) did not build"; \
-		tail -n 40 $(BUILD)/fme/n$(1)/build.log; fi
+# reduced cost units, as laid out, with each pass sent once a lane group
+fme_lanes3_n8_ARGS := +jobs=60 +seed=5 +reset_after=30
+fme_lanes1_n64_ARGS := +jobs=24 +seed=6 +reset_after=12
 
-TEST_TARGETS += test-fme_n$(1)
-.PHONY: test-fme_n$(1)
-test-fme_n$(1): $(BUILD)/fme/n$(1)/fme | test-start
-	@$$(call run_test,fme_n$(1),$(BUILD)/fme/n$(1)/fme $$(fme_n$(1)_ARGS) \
+# $(call fme_model,NAME,N,LANES) builds build/fme/NAME/fme and adds the test fme_NAME
+define fme_model
+.PHONY: $(BUILD)/fme/$(1)/fme
+$(BUILD)/fme/$(1)/fme:
+	@mkdir -p $(BUILD)/fme/$(1)
+	@echo "model fme at N = $(2)$(if $(filter-out 7,$(3)), with $(3) lanes)"
+	@if ! $(SIM_VERILATE) $(SIM_MODEL_FLAGS) -GN=$(2) -GLANES=$(3) --top-module tb_fme \
+		--Mdir $(BUILD)/fme/$(1) -o fme \
+		$(addprefix -CFLAGS ,$(fme_CFLAGS) -DFME_N=$(2) -DFME_LANES=$(3)) \
+		$(fme_SOURCES) $(fme_HARNESS) > $(BUILD)/fme/$(1)/build.log 2>&1; then \
+		rm -f $$@; echo "model fme at N = $(2) did not build"; \
+		tail -n 40 $(BUILD)/fme/$(1)/build.log; fi
+
+TEST_TARGETS += test-fme_$(1)
+.PHONY: test-fme_$(1)
+test-fme_$(1): $(BUILD)/fme/$(1)/fme | test-start
+	@$$(call run_test,fme_$(1),$(BUILD)/fme/$(1)/fme $$(fme_$(1)_ARGS) \
 		$$(call SIM_RANDOM_START,1))
 endef
 
-$(foreach size,8 16 32 64,$(eval $(call fme_size,$(size))))
+$(foreach size,8 16 32 64,$(eval $(call fme_model,n$(size),$(size),7)))
+$(eval $(call fme_model,lanes3_n8,8,3))
+$(eval $(call fme_model,lanes1_n64,64,1))
