@@ -404,6 +404,16 @@ the window from the buffer and then takes one new row a cycle. The buffer of the
 have two banks and the 64x64 size one, so that their buffers map to fewer and
 deeper memory macros, and a pass then costs 3 or 7 more cycles.
 
+The refinement cost unit has one lane for each of the seven horizontal
+offsets ``fx`` and each vertical offset that a pass filters (two at 8x8, one
+at the other sizes), and every lane takes one PU row a cycle. Its parameter
+``Lanes`` (1 to 7, by default 7) gives a reduced build for layout. The
+interpolation unit, built with ``PassRepeats`` equal to ``ceil(7 / Lanes)``,
+then sends each pass that many times in a row, and in repeat ``g`` lane ``l``
+takes the offset ``fx = g * Lanes + l - 3``. The results are unchanged, but a
+refinement takes about ``ceil(7 / Lanes)`` times as many cycles, so the
+clusters use the defaults and only they meet the budget below.
+
 The refinement of one PU must finish within these cycle counts, from the
 integer winner to the final result:
 

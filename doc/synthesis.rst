@@ -760,6 +760,15 @@ Worst case, continuing CTUs                2,064               2,064
 Average on the test clips, cycles per CTU  2,326               2,358               1,975
 =========================================  ==================  ==================  ===========
 
+For layout alone, the cost unit's parameter ``Lanes`` (7 by default) can be
+lowered, which keeps that many whole lanes beside the full rate terms,
+position select and current rows. With ``Lanes=1`` the 64x64 part has 148,920
+cells and the 32x32 part 86,040, and their latest paths are those of the full
+parts (``make synth-UNIT SYNTH_UNIT_TABLE=TABLE`` on the RTL of commit
+``d89a617``). A reduced unit gives the cluster's results only behind an
+interpolation unit that repeats each pass (see the design specification,
+Throughput), so the clusters keep the default.
+
 CABAC coder
 -----------
 
