@@ -515,8 +515,9 @@ they stay on the RTL instances of a unit built with parameters.
 on the RTL alone. For a cluster too large to build whole, ``dv/netlist/parts.txt``
 lists its TZ engine, interpolation unit and cost unit in the format of the unit
 table, for ``make synth`` and ``make netlist-check`` with
-``SYNTH_UNIT_TABLE="syn/units.txt dv/netlist/parts.txt"``. No part has been run
-so far.
+``SYNTH_UNIT_TABLE="syn/units.txt dv/netlist/parts.txt"``. A part stands in
+for its own module in the one cluster of its size, and the rest of that cluster
+keeps its RTL. The 64x64 cluster has been run this way.
 
 The top-level test is ``netlist_exact_pan10_all``, which is
 ``top_exact_pan10_sad`` (four CTUs of a 10-bit pan) with all four PU sizes
@@ -609,6 +610,9 @@ win_store64   pass    pass    34 s, 1,401 MB     19 s, 310 MB       5 s, 750 MB
 cluster8      pass    pass    100 s, 3,625 MB    27 s, 1,383 MB     6 s, 1,053 MB
 cluster16     pass    pass    91 s, 3,844 MB     42 s, 1,672 MB     10 s, 1,086 MB
 cluster32     pass    pass    272 s, 6,680 MB    235 s, 4,061 MB    34 s, 1,675 MB
+tz_engine64   pass    pass    125 s, 3,247 MB    21 s, 1,038 MB     13 s, 1,022 MB
+interp64      pass    pass    191 s, 4,850 MB    32 s, 2,538 MB     12 s, 1,366 MB
+fme_cost64    pass    pass    317 s, 6,339 MB    53 s, 3,906 MB     19 s, 1,452 MB
 cabac_rtl     pass    pass    10 s, 185 MB       11 s, 28 MB        0.4 s, 126 MB
 cabac         pass    pass    22 s, 1,265 MB     15 s, 19 MB        0.7 s, 265 MB
 ============  ======  ======  =================  =================  =================
@@ -616,9 +620,24 @@ cabac         pass    pass    22 s, 1,265 MB     15 s, 19 MB        0.7 s, 265 M
 The coder's rows were run on the release RTL with the model built by four
 jobs, from the whole coder's netlist (``make synth-cabac``, 98 s and 1.3 GB).
 
+The three parts of the 64x64 cluster were run on the RTL of commit
+``d89a617``, one at a time, by ``make netlist-check NETLIST_UNITS=UNIT`` with
+``SYNTH_UNIT_TABLE="syn/units.txt dv/netlist/parts.txt"`` and the model built
+by two jobs, while other jobs shared the build machine. Each was synthesized
+by ``make synth-UNIT`` with the same table.
+
+=============  =========  =========  ==========  =========
+Part           Cells      Registers  Synthesis   Peak (GB)
+                                     (s)
+=============  =========  =========  ==========  =========
+tz_engine64      338,012     50,094         205        1.9
+interp64         692,379    154,984         277        3.9
+fme_cost64       863,605    128,324         410        4.9
+=============  =========  =========  ==========  =========
+
 Every netlist that was run passes the top-level test bit-exactly and the reset
-check. The coder's units were not run alone. The 64x64 cluster was not
-synthesized for this check, so its netlist has not been simulated.
+check. The coder's units were not run alone. The 64x64 cluster was run as
+its three parts, and its whole netlist has not been simulated.
 
 A copy of the register unit's netlist with two faults put in by hand (bit 0 of
 ``ctu_x`` inverted at the unit's descriptor output, and the reset pin of the
@@ -665,9 +684,9 @@ netlists                             ``netlist_exact_pan10_all`` and ``top_exact
                                      only, and the coder's netlist ``cabac_random_i`` only.
 Netlist simulation with delays       The synthesized netlists run without delays, and no
                                      routed netlist was simulated.
-Netlist simulation of the 64x64      The synthesis of the cluster (12.6 GB) or of its parts
-cluster                              waited for other heavy jobs on the build machine and was
-                                     not run, so neither was its netlist simulation.
+Netlist simulation of the whole      Its three parts were run one at a time in its place. The
+64x64 cluster                        part models took up to 6,339 MB to build, and the whole
+                                     cluster has about as many cells as the three together.
 ===================================  ========================================================
 
 Refinement area
