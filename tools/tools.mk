@@ -294,11 +294,12 @@ define TIMING_TOP_RECIPE
 			--logic $(TIMING_DIR)/shell/logic.v --map $(TIMING_DIR)/shell/boxes.json; \
 	else \
 		for file in $(addprefix $(TIMING_SHELL_LAYOUT)/logic/,boxes.json reference.v.boxes) \
-			$(addprefix $(TIMING_SHELL_LAYOUT)/results/asap7/$(LAYOUT_NAME)/base/6_final.,v spef); do \
+			$(TIMING_SHELL_LAYOUT)/results/asap7/$(LAYOUT_NAME)/base/6_final.v; do \
 			test -f $$file || { echo "timing: $$file not found" >&2; exit 1; }; done; \
 		cp $(addprefix $(TIMING_SHELL_LAYOUT)/logic/,boxes.json reference.v.boxes) $(TIMING_DIR)/shell/; \
 		cp $(TIMING_SHELL_LAYOUT)/results/asap7/$(LAYOUT_NAME)/base/6_final.v $(TIMING_DIR)/shell/logic.v; \
-		cp $(TIMING_SHELL_LAYOUT)/results/asap7/$(LAYOUT_NAME)/base/6_final.spef $(TIMING_DIR)/shell/logic.spef; \
+		cp $(TIMING_SHELL_LAYOUT)/results/asap7/$(LAYOUT_NAME)/base/6_final.spef $(TIMING_DIR)/shell/logic.spef || \
+			echo "the shell's parasitics, which its layout did not write" >> $(TIMING_DIR)/left_out.txt; \
 	fi
 	@for unit in $(TIMING_UNITS); do \
 		$(MAKE) --no-print-directory timing-model-$$unit || exit 1; done
@@ -311,7 +312,7 @@ define TIMING_TOP_RECIPE
 		WORK_HOME=$(ROOT)/$(TIMING_DIR)/top SDC_FILE=$(ROOT)/$(call synth_unit_sdc,$(TIMING_SHELL)) \
 		run RUN_SCRIPT=$(ROOT)/syn/timing_top.tcl RUN_LOG_NAME_STEM=timing_top TIMING_SCOPE=top \
 		TOP_NETLIST=$(ROOT)/$(TIMING_DIR)/top/netlist.v MODEL_DIR=$(ROOT)/$(TIMING_DIR)/models \
-		$(if $(filter layout,$(TIMING_SHELL_FROM)),SHELL_SPEF=$(ROOT)/$(TIMING_DIR)/shell/logic.spef) \
+		$(if $(filter layout,$(TIMING_SHELL_FROM)),SHELL_SPEF=$$(realpath -e -q $(TIMING_DIR)/shell/logic.spef)) \
 		TIMING_REPORT=$(ROOT)/$(TIMING_DIR)/top/timing.rpt TIMING_PATHS=$(ROOT)/$(TIMING_DIR)/top/paths.rpt \
 		> $(TIMING_DIR)/top/timing.log 2>&1 || \
 		{ tail -n 20 $(TIMING_DIR)/top/timing.log; echo "timing: the top did not time" >&2; exit 1; }
