@@ -175,15 +175,15 @@ cur_store*   424 to 870  Write port inputs to the macro pins.
 Unit boundaries
 ---------------
 
-Every unit and part is timed alone, with the block's port budgets on its
-ports (625 ps of input and output delay against a period of 2,083 ps). Paths
-between units are bounded by those budgets and are not timed together,
-neither in synthesis nor in layout, and no timing model of a laid-out unit is
-used at a higher level. Inside the shell the paths between the register unit,
-the CTU controller, the fetcher and the partition comparator are timed in
-place. Inside a cluster the paths between the TZ engine, the interpolation
-unit and the refinement cost unit cross part ports and are bounded the same
-way.
+Every unit and part is laid out alone, with the block's port budgets on its
+ports (625 ps of input and output delay against a period of 2,083 ps). The
+budgets bound a path between two units only if each side keeps to its share,
+and a unit laid out alone is not held to that. Its outputs need only arrive
+1,458 ps after the clock, and a path from an input to its registers may take
+up to 1,458 ps, so two units that each meet their own budgets can together
+take more than the period. Inside the shell the paths between the
+register unit, the CTU controller, the fetcher and the partition comparator
+are timed in place.
 
 The synthesis runs give the ports' own delays. Outputs settle at most 591 ps
 after the clock in a cluster, 157 ps in a store, 206 ps in the CTU
@@ -192,6 +192,133 @@ needs at most 1,000 ps, a store 1,053 ps, the CTU controller 1,214 ps and the
 partition comparator 1,011 ps. The longest path across a cluster or store
 boundary is therefore at most 1,805 ps (a cluster output into the CTU
 controller), before the clock tree and the wire between the units.
+
+Top-level timing
+~~~~~~~~~~~~~~~~
+
+``make timing-top`` times the paths between the laid-out units at the top
+level. The routed layout of each unit, with its parasitics and its clock
+propagated through its own tree, is written as a timing model and an abstract
+at both corners. A model stands for every black box of the shell with the
+unit's module and size (``N``), so the replica of quadrant 0 stands for all
+four. The shell's netlist is then timed with the boxes in place at both
+corners, with the clock propagated. It comes from the shell's layout, with its
+parasitics and clock tree, or from synthesis, where its registers have no
+tree. A box without a model is left out, and no path through it is timed. The
+clock reaches each model's clock pin without a tree at the top, so a path into
+a unit sees that unit's own tree alone.
+
+=======================  ===============================  ==============================
+Variable                 Default                          Meaning
+=======================  ===============================  ==============================
+``TIMING_SHELL``         ``shell``                        Unit row of the shell
+``TIMING_SHELL_FROM``    ``layout``                       ``layout`` or ``synthesis``
+``TIMING_SHELL_LAYOUT``  ``TIMING_LAYOUTS``/shell          Layout folder of the shell
+``TIMING_UNITS``         Every unit that ``make pnr``     Units that give models
+                         lays out, but the shell
+``TIMING_LAYOUTS``       ``build/pnr``                    Layout folders of the units,
+                                                          which are only read
+``TIMING_WHOLE``                                          Layout folder of the whole
+                                                          block, timed the same way
+``TIMING_DIR``           ``build/timing``                 Models, netlists and reports
+=======================  ===============================  ==============================
+
+``top/timing.rpt`` gives the worst setup and hold slack of the whole top at
+each corner, the worst path into and out of each unit from the shell's
+registers and the other units at each corner, and the worst of those. A path
+from a block input or to a block output counts in the whole top's figures
+only. ``top/paths.rpt`` holds the five latest and five earliest paths at each
+corner. Units that gave no model are listed as left out.
+
+The coder was timed this way from the layouts of its eight units on the RTL
+of commit ``ab8f28f`` (see Layout under CABAC coder), by ``make timing-top
+TIMING_SHELL=cabac_shell TIMING_LAYOUTS=DIR`` with ``TIMING_UNITS`` naming
+the eight units and their layout folders in ``DIR``. The synthesized shell
+was built on ``ab8f28f`` (``TIMING_SHELL_FROM=synthesis``). The routed shell
+is the layout of ``make pnr-cabac_shell`` (see Layout under CABAC coder),
+whose shell module (``alt_cabac_top``) is that of ``ab8f28f``. The whole
+layout on ``ab8f28f`` was timed in the same run (``TIMING_WHOLE``). Slack is
+in ps.
+
+===================================================  ===========  ===========  ===========
+Path                                                 Models,      Models,      Whole
+                                                     synthesized  routed       layout
+                                                     shell        shell
+===================================================  ===========  ===========  ===========
+Worst setup between units, WC                             -202.7       -202.7        172.2
+Worst hold between units, WC                                19.5         34.3         74.6
+Worst setup between units, BC                              985.2        985.2      1,173.0
+Worst hold between units, BC                               -18.4         -0.8         33.6
+Out of the arithmetic coder (into the register             -202.7       -202.7        243.2
+unit's bin count), WC setup
+Out of the packer (into the same counter), WC setup         -20.6        -20.6        488.5
+Into the arithmetic coder (from the context                 436.7        436.7        172.2
+unit), WC setup
+Whole top, WC setup                                       -202.7       -202.7        172.2
+Whole top, WC hold                                        -144.8        -58.4         27.0
+Whole top, BC hold                                         -82.4        -28.1         22.2
+===================================================  ===========  ===========  ===========
+
+The models find a setup failure that the whole layout does not have. The
+arithmetic coder's bin count (``bin_count``) leaves its unit 1,190 ps after
+the clock at the slow corner and needs 1,095 ps inside the register unit, so
+the pair misses by 203 ps, although each unit meets its own budgets. The
+whole layout times the same path, from ``bc_op_q`` to ``bin_count_q``, with
+243 ps to spare, because there the placer and the sizer work on both halves
+of the path at once. The packer's ready (``bac_chunk_ready``) into the same
+counter misses by 21 ps. The models are also optimistic where the wire
+between units is long: the context unit's packet into the arithmetic coder's
+range update has 437 ps by the models, which count no wire and no tree at the
+top, and 172 ps in the whole layout, where it is the coder's latest path.
+
+Hold depends on the clock trees, which the models do not balance. With the
+synthesized shell its registers have no tree while every unit brings its own
+(32 to 229 ps at the slow corner), so a path from a shell register into a
+unit misses hold by up to 18 ps at the fast corner. With the routed shell the
+worst between units is 1 ps short, from the merge unit's packet into the
+context unit, whose trees of 32 and 152 ps no tree at the top balances. The
+whole top's worst hold is a block input that goes straight into a unit's
+registers (``est_req_data`` into the estimator). The whole layout has
+positive setup and hold slack on every path between units, and its latest
+path is one of them.
+
+The motion-estimation block was timed from the layouts that existed when
+this was run: the four current stores, laid out on the RTL of commit
+``051a3fd`` with the vias over the regfile macros' pins blocked, and the
+shell of the layout table below, laid out on the RTL of commit ``82e3991``
+(``make timing-top TIMING_LAYOUTS=DIR TIMING_SHELL_LAYOUT=build/pnr/shell``,
+with the stores' layout folders in ``DIR``). No window
+store had a layout, and no cluster. A cluster's view at the top would be the
+models of its three parts and a netlist of its glue (the clock gate and the
+OR of its enables) from a synthesis row with the parts as black boxes. No
+interpolation or refinement part was laid out, so that view was not built,
+and the clusters are left out. The paths timed are therefore those from the
+shell into the current stores, the fetcher's writes and the reset. The
+shell's layout wrote no parasitics (see Layout), so its routed netlist was
+timed without wire loads, with its buffers and clock tree. The synthesized
+shell, on the same RTL as its layout, was timed with
+``TIMING_SHELL_FROM=synthesis``.
+
+=================================  ===========  =============
+Path between units                 Synthesized  Routed shell,
+                                   shell        no parasitics
+=================================  ===========  =============
+Worst setup, WC                       -3,982.0        1,147.3
+Worst hold, WC                          -173.4           93.8
+Worst setup, BC                         -351.3        1,613.6
+Worst hold, BC                          -133.0            8.1
+=================================  ===========  =============
+
+In the synthesized shell the reset synchronizer drives the shell's registers
+and the stores' resets without a buffer tree, so the release of the stores'
+reset misses by up to 3,982 ps, and with no clock tree in the shell the
+fetcher's writes into the 64x64 store miss hold by 133 ps at the fast corner.
+The routed shell has both trees, and its latest and earliest paths into a
+store are the same write port (``fetch_cur_wr``), with 1,147 ps of setup and
+8.1 ps of hold. The whole top's hold figures at the block's inputs are not
+read here, because the constraint file counts port delays from the clock at
+the first register that it finds, which at the top is a store's clock pin
+with no tree in front of it.
 
 Timing as written
 -----------------
@@ -221,7 +348,14 @@ not end in a proof. The files and tools of each step are described in
 ``tools/README.rst``.
 
 The register unit, the CTU controller, the fetcher, the partition
-comparator, the eight stores and the shell are laid out whole. The four
+comparator, the eight stores and the shell are laid out whole. The flow has
+no layout view of the shell's black boxes, so the shell is laid out as its
+own logic, in which every net between that logic and a cluster or store is a
+port. These ports are budgeted by the same constraint file as every unit's
+ports. The nets that join boxes only (the window and current-block reads) or
+a box and a port of the block, and the boxes' clock, stay outside the
+layout. For the equivalence check the boxes are put back into the routed
+netlist, and they are compared at their pins. The four
 clusters (0.47 to 1.9 million cells, far past the 40,000 cells that the
 requirements let a layout take whole) are laid out as their parts, the TZ
 engine, the interpolation unit and the refinement cost unit of each size,
@@ -321,7 +455,7 @@ The first run of the 32x32 TZ engine stopped at pin placement, because its
 gives. The layout config therefore places the pins of the 32x32 and 64x64
 engines on every track, and the row gives the second run.
 
-The other stores, the shell, the refinement cost parts from 16x16 on and the
+The other stores, the refinement cost parts from 16x16 on and the
 64x64 interpolation unit hold the same regfile macros. They, and the larger
 parts without macros, were not run in the time given to the layout runs.
 The 64x64 TZ engine, whose 32x32 counterpart took 16 minutes, did not fit in
@@ -954,8 +1088,9 @@ cabac             -709.7  ``rec_data`` to the item    As the third row, in place
 ============  ==========  ==========================  ==========================================
 
 The paths between the units are timed in place by the whole coder's
-synthesis only. Each unit's layout bounds them by the port budgets, as in the
-motion-estimation block.
+synthesis and layout. Each unit's own layout holds them to the port budgets
+only, and ``make timing-top`` times them from the units' layouts (see Unit
+boundaries).
 
 Layout
 ~~~~~~
@@ -978,12 +1113,12 @@ cabac_context   22,220  2,923    44     590.7     40.1     711.2     33.3       
 cabac_residual  32,282  4,292    42     496.6     42.6   1,067.7     27.3        1    0  31,380  Proved         4.3   0.9  167-170
 cabac_syntax    37,057  5,000    43     398.6     41.0     765.3     29.1        0    0  35,794  Proved         3.2   1.1  179-182
 cabac_estimate  79,592  9,903    42     347.0     31.4     746.4     24.8        0    0  81,400  Proved         9.3   4.5  225-229
-cabac_shell          -      -     -         -        -         -        -        -    -       -  Not run          -     -  -
+cabac_shell      8,206  1,122    43     663.9     29.7     747.6     29.8        1    0   7,744  Proved         3.4   0.4  85-104
 ==============  ======  =====  ====  ========  =======  ========  =======  =======  ===  ======  ===========  =====  ====  =======
 
-Every unit routed every net with no router DRC violation, has positive setup
-and hold slack at both corners, and its routed netlist was proved equal to
-its RTL. Hold repair added at most one buffer to a unit, although the trees
+Every unit and the shell routed every net with no router DRC violation, has
+positive setup and hold slack at both corners, and its routed netlist was
+proved equal to its RTL. Hold repair added at most one buffer to a unit, although the trees
 reach 229 ps, because the port delays follow the tree. The estimator took
 the longest equivalence check, 197 s and 4.5 GB.
 
@@ -993,8 +1128,13 @@ at the slow corner. The two-bin range update has 103.1 ps from its input at
 the 625 ps budget to ``range_q``, and every path that starts at ``range_q``
 has at least 403 ps.
 
-The shell was not laid out. The layout flow stops when it reads the shell's
-netlist, because the units that it holds as black boxes have no layout view.
+The shell is laid out as its own logic, with the nets to its eight units as
+ports, and proved with the units as black boxes compared at their pins. Its
+row was measured by ``make pnr-cabac_shell`` on the RTL of commit
+``6c7879d``, whose shell module is that of ``ab8f28f``, with two threads. The
+same run on ``051a3fd`` gave the same routed netlist and parasitics, byte for
+byte. Of its 8,206 cells, 7,185 come from synthesis, and 103 box outputs and
+97 box inputs are its ports besides the block's own.
 
 The whole coder was also laid out once by ``make pnr-cabac EQ_WALL_S=1800``,
 on the same RTL. It holds the shell's logic and times the paths between the
@@ -1019,8 +1159,6 @@ Not run
 ===================================  ========================================================
 Step                                 Reason
 ===================================  ========================================================
-Layout of the shell                  Its units are black boxes without a layout view, as
-                                     above.
 Equivalence of the whole coder's     No answer within 30 minutes. Every unit's routed
 routed netlist                       netlist is proved.
 Netlist simulation of the coder's    Only the whole coder's netlist has run the top-level
