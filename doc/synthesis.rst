@@ -399,7 +399,7 @@ win_store8         -       -     -         -        -         -        -        
 win_store16        -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
 win_store32        -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
 win_store64        -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
-shell              -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
+shell              -       -     -         -        -         -        -      284   364        -  Not proved    71.1   1.6  -     82e3991
 tz8          112,857  13,929    52     387.5     29.0     690.5     17.6   26,487     0  115,736  Proved         7.1   2.2  -     Release
 tz16         193,118  23,655    55     277.1     52.6     601.1     23.5   49,965     0  198,034  Proved        11.4   2.9  -     Release
 interp8      195,543  26,437    46     390.1     64.6     793.5     25.5   23,189     0  207,442  Proved        11.7   2.8  -     Earlier
@@ -449,6 +449,19 @@ The units below did not close and are not tried again:
   reference also holds unknown values where a read of a 25-word array in a
   RAM wrapper (``alt_ram_1r1w``) can pass the array's end. The fetcher's
   routed netlist is not proved.
+
+The shell was laid out on the RTL of commit ``82e3991`` by ``make pnr-shell``
+with two threads. Its logic has 77,043 cells from synthesis and the
+partition comparator's eight regfile macros, and 638 box outputs and 846 box
+inputs are its ports besides the block's own. The router ended with 364 DRC
+violations, every one within 1 um of a regfile macro (181 metal spacing, 85
+shorts, 55 end-of-line keep-outs, 42 end-of-line spacings and one cut
+spacing), as in the partition comparator laid out alone. The final report
+keeps no parasitics of a layout with shorts, so the shell has no slack
+figures and the check did not run. The equivalence check, with the boxes
+compared at their 49,520 pins, ended without an answer when its budget of
+60 minutes ran out. The shell holds the fetcher, whose routed netlist alone
+has not been proved either.
 
 The first run of the 32x32 TZ engine stopped at pin placement, because its
 13,716 ports need more positions than every second track of the die edge
