@@ -256,7 +256,7 @@ def split(arguments):
         box_records.append({"instance": instance["name"], "module": name,
                             "connections": connections})
 
-    # ports of the original top, all of whose bits the logic must drive or may read
+    # an output that boxes drive whole leaves the logic
     port_bits = {name: module.port_bits(name) for name in module.port_order}
     top_bits = {bit for bits in port_bits.values() for bit in bits}
     kept_ports = []
