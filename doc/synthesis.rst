@@ -821,9 +821,11 @@ Step                                 Reason
 Flat synthesis of ``alt_me_top``     Runs out of the build machine's memory, as above.
 Layout of the units and parts        Not reached in the time given to the layout runs.
 listed as not run above
-Timing between units                 No timing model of a laid-out unit is read at a higher
-                                     level, so the paths between units are bounded by the
-                                     port budgets alone.
+Timing between the clusters, the      None of them had a model (see Unit boundaries), so the
+window stores and the shell          paths to and from them are timed only against the port
+                                     budgets, in each unit's own layout.
+Slack of the shell's layout          The router left DRC violations, so the layout has no
+                                     parasitics (see Layout).
 Hold timing of the units not laid    Synthesis times setup only, and hold is signed off in
 out                                  layout.
 Other top-level tests on the         Each netlist of the motion-estimation block ran
