@@ -267,9 +267,10 @@ whole layout times the same path, from ``bc_op_q`` to ``bin_count_q``, with
 243 ps to spare, because there the placer and the sizer work on both halves
 of the path at once. The packer's ready (``bac_chunk_ready``) into the same
 counter misses by 21 ps. The models are also optimistic where the wire
-between units is long: the context unit's packet into the arithmetic coder's
-range update has 437 ps by the models, which count no wire and no tree at the
-top, and 172 ps in the whole layout, where it is the coder's latest path.
+between units is long: the context unit's packet into the arithmetic coder
+has 437 ps by the models, which count no wire and no tree at the top, and
+172 ps in the whole layout, where the path into the range update
+(``range_q``) is the coder's latest.
 
 Hold depends on the clock trees, which the models do not balance. With the
 synthesized shell its registers have no tree while every unit brings its own
