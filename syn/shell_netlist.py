@@ -365,7 +365,7 @@ def join(arguments):
             return written_bit(bit)
         return written_name(f"between_boxes_{bit}")
 
-    lines = [f"module {written_name(top)}(" +
+    lines = [f"module {written_name(arguments.name or top)}(" +
              ", ".join(written_name(name) for name, _, _ in record["ports"]) + ");"]
     kept = {name for name, bit in record["logic_ports"] if name == bit}
     for name, direction, width in record["ports"]:
@@ -396,9 +396,12 @@ def join(arguments):
         body.append(TOKEN.sub(alias, line) if aliases else line)
     lines += body
 
-    for box in record["boxes"]:
-        if arguments.keep is not None and box["module"] not in arguments.keep:
-            continue
+    kept_boxes = [box for box in record["boxes"]
+                  if arguments.keep is None or box["module"] in arguments.keep]
+    if arguments.skip_empty and not kept_boxes:
+        print(f"{arguments.name or top}: no box is kept")
+        return 0
+    for box in kept_boxes:
         lines.append(f"  {written_name(box['module'])} {written_name(box['instance'])} (")
         pins = list(box["connections"].items())
         for number, (pin, bits) in enumerate(pins):
@@ -414,7 +417,12 @@ def join(arguments):
 
 def cells(arguments):
     """the boxes that one unit stands for: every box of its module and of its size N"""
-    modules, names = read_boxes(arguments.boxes)
+    modules = {}
+    names = {}
+    for path in arguments.boxes:
+        more_modules, more_names = read_boxes(path)
+        modules.update(more_modules)
+        names.update(more_names)
     wanted = dict(parameter.split("=", 1) for parameter in arguments.parameter)
     found = set()
     for (module, parameters), name in names.items():
@@ -451,8 +459,11 @@ def main():
     join_command.add_argument("--map", required=True)
     join_command.add_argument("--output", required=True)
     join_command.add_argument("--keep", nargs="*", help="the boxes to keep, all if not given")
+    join_command.add_argument("--name", help="the module's name, the top's if not given")
+    join_command.add_argument("--skip-empty", action="store_true",
+                              help="write nothing where no box is kept")
     cells_command = commands.add_parser("cells")
-    cells_command.add_argument("--boxes", required=True)
+    cells_command.add_argument("--boxes", nargs="+", required=True)
     cells_command.add_argument("--module", required=True)
     cells_command.add_argument("--parameter", action="append", default=[])
     instances_command = commands.add_parser("instances")
