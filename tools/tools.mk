@@ -156,7 +156,7 @@ define pnr_reference
 set -f; libs=$$(call layout_variable,WC_LIB_FILES); \
 	gatesyn ref --top $(word 2,$(call synth_unit_row,$(1))) -D $(SYNTH_DEFINE) \
 		$(addprefix -G ,$(call synth_unit_parameters,$(1))) \
-		$(addprefix --blackbox ,$(call synth_unit_boxes,$(1))) \
+		$(addprefix --blackbox ,$(call synth_unit_boxes,$(1))) $$(REFERENCE_FLAGS) \
 		-F $(call synth_unit_list,$(1)) $$$$(printf -- '--lib %s ' $$$$libs) \
 		-o $(2)/reference.v --findings $(2)/reference.found
 endef
@@ -259,12 +259,54 @@ timing_flow = env -u MAKEFLAGS -u MAKELEVEL make --no-print-directory -f $$FLOW_
 	DESIGN_CONFIG=$(ROOT)/$(LAYOUT_CONFIG) OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(PNR_JOBS)
 timing_files = $(addprefix $(1)/results/asap7/$(LAYOUT_NAME)/base/6_final.,odb sdc spef)
 
+# Clusters are laid out as their parts, so each has a view at the top from the rows of
+# TIMING_VIEW_TABLE: its own glue, synthesized with the parts as black boxes. Its reference names
+# every box by its parameters, because parts of several sizes meet at the top.
+TIMING_VIEW_TABLE ?= syn/timing_units.txt
+TIMING_VIEWS ?= $(shell sed 's/\#.*//' $(TIMING_VIEW_TABLE) | awk 'NF { print $$1 }')
+timing_view_make = $(MAKE) --no-print-directory SYNTH_UNIT_TABLE="$(SYNTH_UNIT_TABLE) $(TIMING_VIEW_TABLE)"
+
+# $(call timing_view,UNIT) synthesizes one view and takes its boxes out, and
+# $(call timing_join,UNIT) puts back those that have a model, once under the name of every box
+# of the shell that the view stands for
+define timing_view
+.PHONY: timing-view-$(1) timing-join-$(1)
+timing-view-$(1):
+	@rm -rf $(TIMING_DIR)/views/$(1) && mkdir -p $(TIMING_DIR)/views/$(1)
+	@$(MAKE) --no-print-directory synth-$(1) SYNTH_DIR=$(TIMING_DIR)/views/synth \
+		> $(TIMING_DIR)/views/$(1)/view.log 2>&1 && \
+	$(MAKE) --no-print-directory reference-$(1) REFERENCE_DIR=$(TIMING_DIR)/views/$(1) \
+		REFERENCE_FLAGS=--boxes-by-parameters \
+		>> $(TIMING_DIR)/views/$(1)/view.log 2>&1 && \
+	python3 syn/shell_netlist.py split --netlist $(TIMING_DIR)/views/synth/$(1)/netlist.v \
+		--boxes $(TIMING_DIR)/views/$(1)/reference.v.boxes $(addprefix --box ,$(call synth_unit_boxes,$(1))) \
+		--logic $(TIMING_DIR)/views/$(1)/logic.v --map $(TIMING_DIR)/views/$(1)/boxes.json \
+		>> $(TIMING_DIR)/views/$(1)/view.log 2>&1 || \
+		{ tail -n 5 $(TIMING_DIR)/views/$(1)/view.log; echo "timing: the view $(1) failed" >&2; exit 1; }
+
+timing-join-$(1):
+	@names=$$$$(python3 syn/shell_netlist.py cells --boxes $(TIMING_DIR)/shell/reference.v.boxes \
+		--module $(word 2,$(call synth_unit_row,$(1))) \
+		$(addprefix --parameter ,$(call synth_unit_parameters,$(1)))); \
+	models=$$$$(ls $(TIMING_DIR)/models/*.lef 2>/dev/null | xargs -r -n 1 basename | sed 's/\.lef$$$$//'); \
+	found=0; \
+	for name in $$$$names; do \
+		python3 syn/shell_netlist.py join --routed $(TIMING_DIR)/views/$(1)/logic.v \
+			--map $(TIMING_DIR)/views/$(1)/boxes.json --name $$$$name --skip-empty \
+			--output $(TIMING_DIR)/views/$$$$name.v --keep $$$$models > /dev/null || exit 1; \
+		if [ -f $(TIMING_DIR)/views/$$$$name.v ]; then found=1; fi; \
+	done; \
+	if [ $$$$found = 0 ]; then echo "$(1) holds no part with a model" >> $(TIMING_DIR)/left_out.txt; fi
+endef
+$(foreach unit,$(SYNTH_ALL_UNITS),$(eval $(call timing_view,$(unit))))
+
 # $(call timing_model,UNIT) writes the models of one unit, or notes that it has none
 define timing_model
 .PHONY: timing-model-$(1)
 timing-model-$(1):
 	@rm -rf $(TIMING_DIR)/units/$(1) && mkdir -p $(TIMING_DIR)/units/$(1)/results/asap7/$(LAYOUT_NAME)/base
 	@cells=$$$$(python3 syn/shell_netlist.py cells --boxes $(TIMING_DIR)/shell/reference.v.boxes \
+		$$$$(ls $(TIMING_DIR)/views/*/reference.v.boxes 2>/dev/null) \
 		--module $(word 2,$(call synth_unit_row,$(1))) \
 		$(addprefix --parameter ,$(call synth_unit_parameters,$(1)))); \
 	if [ -z "$$$$cells" ]; then echo "$(1) stands for no black box" >> $(TIMING_DIR)/left_out.txt; exit 0; fi; \
@@ -301,12 +343,19 @@ define TIMING_TOP_RECIPE
 		cp $(TIMING_SHELL_LAYOUT)/results/asap7/$(LAYOUT_NAME)/base/6_final.spef $(TIMING_DIR)/shell/logic.spef || \
 			echo "the shell's parasitics, which its layout did not write" >> $(TIMING_DIR)/left_out.txt; \
 	fi
+	@for view in $(TIMING_VIEWS); do \
+		$(timing_view_make) timing-view-$$view || exit 1; done
 	@for unit in $(TIMING_UNITS); do \
 		$(MAKE) --no-print-directory timing-model-$$unit || exit 1; done
-	@cells=$$(ls $(TIMING_DIR)/models/*.lef 2>/dev/null | xargs -r -n 1 basename | sed 's/\.lef$$//'); \
+	@for view in $(TIMING_VIEWS); do \
+		$(timing_view_make) timing-join-$$view || exit 1; done
+	@cells=$$(ls $(TIMING_DIR)/models/*.lef $(TIMING_DIR)/views/*.v 2>/dev/null | \
+		xargs -r -n 1 basename | sed 's/\.\(lef\|v\)$$//'); \
 	test -n "$$cells" || { echo "timing: no unit has a model" >&2; exit 1; }; \
 	python3 syn/shell_netlist.py join --routed $(TIMING_DIR)/shell/logic.v \
-		--map $(TIMING_DIR)/shell/boxes.json --output $(TIMING_DIR)/top/netlist.v --keep $$cells
+		--map $(TIMING_DIR)/shell/boxes.json --output $(TIMING_DIR)/top/netlist.v --keep $$cells; \
+	for view in $(TIMING_DIR)/views/*.v; do \
+		if [ -f $$view ]; then cat $$view >> $(TIMING_DIR)/top/netlist.v; fi; done
 	@echo "timing $(word 2,$(call synth_unit_row,$(TIMING_SHELL)))"
 	@$(timing_flow) DESIGN_NAME=$(word 2,$(call synth_unit_row,$(TIMING_SHELL))) \
 		WORK_HOME=$(ROOT)/$(TIMING_DIR)/top SDC_FILE=$(ROOT)/$(call synth_unit_sdc,$(TIMING_SHELL)) \
