@@ -201,7 +201,10 @@ level. The routed layout of each unit, with its parasitics and its clock
 propagated through its own tree, is written as a timing model and an abstract
 at both corners. A model stands for every black box of the shell with the
 unit's module and size (``N``), so the replica of quadrant 0 stands for all
-four. The shell's netlist is then timed with the boxes in place at both
+four. A cluster is laid out as its three parts, so its view at the top is its
+glue (the clock gate and the OR of its enables), synthesized from a row of
+``syn/timing_units.txt`` with the parts as black boxes, and the parts' models
+inside it. The shell's netlist is then timed with the boxes in place at both
 corners, with the clock propagated. It comes from the shell's layout, with its
 parasitics and clock tree, or from synthesis, where its registers have no
 tree. A box without a model is left out, and no path through it is timed. The
@@ -220,6 +223,8 @@ Variable                 Default                          Meaning
                                                           which are only read
 ``TIMING_WHOLE``                                          Layout folder of the whole
                                                           block, timed the same way
+``TIMING_VIEWS``         Every row of                     Clusters given a view
+                         ``syn/timing_units.txt``
 ``TIMING_DIR``           ``build/timing``                 Models, netlists and reports
 =======================  ===============================  ==============================
 
@@ -284,41 +289,43 @@ positive setup and hold slack on every path between units, and its latest
 path is one of them.
 
 The motion-estimation block was timed from the layouts that existed when
-this was run: the four current stores, laid out on the RTL of commit
-``051a3fd`` with the vias over the regfile macros' pins blocked, and the
-shell of the layout table below, laid out on the RTL of commit ``82e3991``
-(``make timing-top TIMING_LAYOUTS=DIR TIMING_SHELL_LAYOUT=build/pnr/shell``,
-with the stores' layout folders in ``DIR``). No window
-store had a layout, and no cluster. A cluster's view at the top would be the
-models of its three parts and a netlist of its glue (the clock gate and the
-OR of its enables) from a synthesis row with the parts as black boxes. No
-interpolation or refinement part was laid out, so that view was not built,
-and the clusters are left out. The paths timed are therefore those from the
-shell into the current stores, the fetcher's writes and the reset. The
-shell's layout wrote no parasitics (see Layout), so its routed netlist was
-timed without wire loads, with its buffers and clock tree. The synthesized
-shell, on the same RTL as its layout, was timed with
-``TIMING_SHELL_FROM=synthesis``.
+this was run: the four current stores and the 8x8, 16x16 and 32x32 window
+stores, laid out by another branch with the vias over the regfile macros'
+pins blocked, on RTL whose stores are those of commit ``051a3fd`` (unchanged
+up to ``6c7879d``), and the shell of the layout table below, laid out on the
+RTL of commit ``6c7879d`` (``make timing-top TIMING_LAYOUTS=DIR
+TIMING_SHELL_LAYOUT=build/pnr/shell``, with the units' layout folders in
+``DIR``). The 64x64 window store had no layout, and no interpolation or
+refinement part had one, so every cluster is left out. The paths timed are
+those from the shell into the stores, the fetcher's writes and the reset.
+The shell's layout wrote no parasitics (see Layout), so its routed netlist
+was timed without wire loads, with its buffers and clock tree. An earlier
+run with the current stores alone also timed the synthesized shell
+(``TIMING_SHELL_FROM=synthesis``, on the RTL of commit ``82e3991``).
 
-=================================  ===========  =============
-Path between units                 Synthesized  Routed shell,
-                                   shell        no parasitics
-=================================  ===========  =============
-Worst setup, WC                       -3,982.0        1,147.3
-Worst hold, WC                          -173.4           93.8
-Worst setup, BC                         -351.3        1,613.6
-Worst hold, BC                          -133.0            8.1
-=================================  ===========  =============
+=================================  ==================  ==================
+Path between units                 Routed shell,       Synthesized shell,
+                                   all stores above    current stores
+=================================  ==================  ==================
+Worst setup, WC                               1,112.8            -3,982.0
+Worst hold, WC                                  -78.2              -173.4
+Worst setup, BC                               1,606.8              -351.3
+Worst hold, BC                                  -92.3              -133.0
+=================================  ==================  ==================
 
-In the synthesized shell the reset synchronizer drives the shell's registers
-and the stores' resets without a buffer tree, so the release of the stores'
-reset misses by up to 3,982 ps, and with no clock tree in the shell the
-fetcher's writes into the 64x64 store miss hold by 133 ps at the fast corner.
-The routed shell has both trees, and its latest and earliest paths into a
-store are the same write port (``fetch_cur_wr``), with 1,147 ps of setup and
-8.1 ps of hold. The whole top's hold figures at the block's inputs are not
-read here, because the constraint file counts port delays from the clock at
-the first register that it finds, which at the top is a store's clock pin
+With the routed shell every path into a store meets setup by over 1,100 ps.
+The fetcher's fill of the 32x32 window store (``fetch_win_wr``) misses hold
+by 78 ps at the slow corner and 92 ps at the fast one, because the store's
+own clock tree, in front of its 768 regfile macros, takes 626 ps at the slow
+corner by its model, far longer than the shell's tree at the launching
+register, and no tree at the top balances the two. The same write port into the 64x64 current store has 8.1 ps. The whole
+layout of a block would pad such paths in hold repair. In the synthesized
+shell the reset synchronizer drives the shell's registers and the stores'
+resets without a buffer tree, so the release of the stores' reset misses by
+up to 3,982 ps, and with no clock tree in the shell the fetcher's writes miss
+hold by up to 173 ps. The whole top's hold figures at the block's inputs are
+not read here, because the constraint file counts port delays from the clock
+at the first register that it finds, which at the top is a store's clock pin
 with no tree in front of it.
 
 Timing as written
@@ -824,9 +831,11 @@ Step                                 Reason
 Flat synthesis of ``alt_me_top``     Runs out of the build machine's memory, as above.
 Layout of the units and parts        Not reached in the time given to the layout runs.
 listed as not run above
-Timing between the clusters, the      None of them had a model (see Unit boundaries), so the
-window stores and the shell          paths to and from them are timed only against the port
-                                     budgets, in each unit's own layout.
+Timing between the clusters, the      No cluster part but the 64x64 TZ engine had a layout
+64x64 window store and the shell     when this was run, and its model was not finished in
+                                     time (see Unit boundaries). Paths to and from them are
+                                     timed only against the port budgets, in each unit's own
+                                     layout.
 Slack of the shell's layout          The router left DRC violations, so the layout has no
                                      parasitics (see Layout).
 Hold timing of the units not laid    Synthesis times setup only, and hold is signed off in
