@@ -254,10 +254,10 @@ Worst setup between units, WC                             -202.7       -202.7   
 Worst hold between units, WC                                19.5         34.3         74.6
 Worst setup between units, BC                              985.2        985.2      1,173.0
 Worst hold between units, BC                               -18.4         -0.8         33.6
-Out of the arithmetic coder (into the register             -202.7       -202.7        243.2
+Out of the arithmetic coder (into the register            -202.7       -202.7        243.2
 unit's bin count), WC setup
-Out of the packer (into the same counter), WC setup         -20.6        -20.6        488.5
-Into the arithmetic coder (from the context                 436.7        436.7        172.2
+Out of the packer (into the same counter), WC setup        -20.6        -20.6        488.5
+Into the arithmetic coder (from the context                436.7        436.7        172.2
 unit), WC setup
 Whole top, WC setup                                       -202.7       -202.7        172.2
 Whole top, WC hold                                        -144.8        -58.4         27.0
