@@ -459,9 +459,9 @@ The units below did not close and are not tried again:
   routed netlist is not proved.
 
 The shell was laid out on the RTL of commit ``82e3991`` by ``make pnr-shell``
-with two threads. Its logic has 77,043 cells from synthesis and the
-partition comparator's eight regfile macros, and 638 box outputs and 846 box
-inputs are its ports besides the block's own. The router ended with 364 DRC
+with two threads. Its logic has 77,043 cells from synthesis, the partition
+comparator's eight regfile macros among them, and 638 box outputs and 846
+box inputs are its ports besides the block's own. The router ended with 364 DRC
 violations, every one within 1 um of a regfile macro (181 metal spacing, 85
 shorts, 55 end-of-line keep-outs, 42 end-of-line spacings and one cut
 spacing), as in the partition comparator laid out alone. The final report
