@@ -289,44 +289,50 @@ positive setup and hold slack on every path between units, and its latest
 path is one of them.
 
 The motion-estimation block was timed from the layouts that existed when
-this was run: the four current stores and the 8x8, 16x16 and 32x32 window
-stores, laid out by another branch with the vias over the regfile macros'
-pins blocked, on RTL whose stores are those of commit ``051a3fd`` (unchanged
-up to ``6c7879d``), and the shell of the layout table below, laid out on the
-RTL of commit ``6c7879d`` (``make timing-top TIMING_LAYOUTS=DIR
-TIMING_SHELL_LAYOUT=build/pnr/shell``, with the units' layout folders in
-``DIR``). The 64x64 window store had no layout, and no interpolation or
-refinement part had one, so every cluster is left out. The paths timed are
-those from the shell into the stores, the fetcher's writes and the reset.
-The shell's layout wrote no parasitics (see Layout), so its routed netlist
-was timed without wire loads, with its buffers and clock tree. An earlier
-run with the current stores alone also timed the synthesized shell
+this was run, all made by other branches on RTL whose stores and TZ engines
+are those of commit ``051a3fd`` (unchanged up to ``6c7879d``): the four
+current stores and the 8x8, 16x16 and 32x32 window stores, laid out with the
+vias over the regfile macros' pins blocked, and the 64x64 TZ engine. The
+shell is that of the layout table below, on the RTL of commit ``6c7879d``
+(``make timing-top TIMING_LAYOUTS=DIR TIMING_SHELL_LAYOUT=build/pnr/shell``,
+with the units' layout folders in ``DIR``). The 64x64 window store had no
+layout, and no interpolation or refinement part had one, so the 64x64
+cluster's view holds its TZ engine alone and the other clusters are left
+out. The paths timed are those between the shell, the stores and that
+engine. The shell's layout wrote no parasitics (see Layout), so its routed
+netlist was timed without wire loads, with its buffers and clock tree. An
+earlier run with the current stores alone also timed the synthesized shell
 (``TIMING_SHELL_FROM=synthesis``, on the RTL of commit ``82e3991``).
 
 =================================  ==================  ==================
 Path between units                 Routed shell,       Synthesized shell,
-                                   all stores above    current stores
+                                   stores and 64x64    current stores
+                                   TZ engine
 =================================  ==================  ==================
-Worst setup, WC                               1,112.8            -3,982.0
-Worst hold, WC                                  -78.2              -173.4
-Worst setup, BC                               1,606.8              -351.3
+Worst setup, WC                               1,058.7            -3,982.0
+Worst hold, WC                                 -147.0              -173.4
+Worst setup, BC                               1,562.9              -351.3
 Worst hold, BC                                  -92.3              -133.0
 =================================  ==================  ==================
 
-With the routed shell every path into a store meets setup by over 1,100 ps.
-The fetcher's fill of the 32x32 window store (``fetch_win_wr``) misses hold
-by 78 ps at the slow corner and 92 ps at the fast one, because the store's
-own clock tree, in front of its 768 regfile macros, takes 626 ps at the slow
-corner by its model, far longer than the shell's tree at the launching
-register, and no tree at the top balances the two. The same write port into the 64x64 current store has 8.1 ps. The whole
-layout of a block would pad such paths in hold repair. In the synthesized
-shell the reset synchronizer drives the shell's registers and the stores'
-resets without a buffer tree, so the release of the stores' reset misses by
-up to 3,982 ps, and with no clock tree in the shell the fetcher's writes miss
-hold by up to 173 ps. The whole top's hold figures at the block's inputs are
-not read here, because the constraint file counts port delays from the clock
-at the first register that it finds, which at the top is a store's clock pin
-with no tree in front of it.
+With the routed shell every path between units meets setup by over
+1,050 ps, and hold fails where a unit's own clock tree is far longer than
+the tree at the launching register, because no tree at the top balances
+them. The CTU controller's job register into the 64x64 TZ engine
+(``ctrl_eng_job``) misses hold by 147 ps at the slow corner and 86 ps at the
+fast one, where the engine's own tree takes 421 ps at the slow corner. The fetcher's fill of the 32x32 window store (``fetch_win_wr``)
+misses by 78 and 92 ps, where the store's tree in front of its 768 regfile
+macros takes 626 ps at the slow corner by its model. The 64x64 current
+store's read data into the TZ engine (``cur_eng_data``) misses by 26 and
+14 ps. The fetcher's write port into the 64x64 current store has 8.1 ps. A
+layout of the whole block would pad such paths in hold repair. In the
+synthesized shell the reset synchronizer drives the shell's registers and
+the stores' resets without a buffer tree, so the release of the stores'
+reset misses by up to 3,982 ps, and with no clock tree in the shell the
+fetcher's writes miss hold by up to 173 ps. The whole top's hold figures at
+the block's inputs are not read here, because the constraint file counts
+port delays from the clock at the first register that it finds, which at
+the top is a store's clock pin with no tree in front of it.
 
 Timing as written
 -----------------
@@ -831,11 +837,10 @@ Step                                 Reason
 Flat synthesis of ``alt_me_top``     Runs out of the build machine's memory, as above.
 Layout of the units and parts        Not reached in the time given to the layout runs.
 listed as not run above
-Timing between the clusters, the      No cluster part but the 64x64 TZ engine had a layout
-64x64 window store and the shell     when this was run, and its model was not finished in
-                                     time (see Unit boundaries). Paths to and from them are
-                                     timed only against the port budgets, in each unit's own
-                                     layout.
+Timing of the clusters but the       No cluster part but the 64x64 TZ engine had a layout
+64x64 TZ engine, and of the 64x64    when this was run (see Unit boundaries). Paths to and
+window store                         from them are timed only against the port budgets, in
+                                     each unit's own layout.
 Slack of the shell's layout          The router left DRC violations, so the layout has no
                                      parasitics (see Layout).
 Hold timing of the units not laid    Synthesis times setup only, and hold is signed off in
