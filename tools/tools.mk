@@ -288,7 +288,7 @@ timing-join-$(1):
 	@names=$$$$(python3 syn/shell_netlist.py cells --boxes $(TIMING_DIR)/shell/reference.v.boxes \
 		--module $(word 2,$(call synth_unit_row,$(1))) \
 		$(addprefix --parameter ,$(call synth_unit_parameters,$(1)))); \
-	models=$$$$(ls $(TIMING_DIR)/models/*.lef 2>/dev/null | xargs -r -n 1 basename | sed 's/\.lef$$$$//'); \
+	models=$$$$(ls $(TIMING_DIR)/models/*.lef 2>/dev/null | xargs -r -n 1 basename | sed 's/\.lef$$$$//' || true); \
 	found=0; \
 	for name in $$$$names; do \
 		python3 syn/shell_netlist.py join --routed $(TIMING_DIR)/views/$(1)/logic.v \
@@ -350,7 +350,7 @@ define TIMING_TOP_RECIPE
 	@for view in $(TIMING_VIEWS); do \
 		$(timing_view_make) timing-join-$$view || exit 1; done
 	@cells=$$(ls $(TIMING_DIR)/models/*.lef $(TIMING_DIR)/views/*.v 2>/dev/null | \
-		xargs -r -n 1 basename | sed 's/\.\(lef\|v\)$$//'); \
+		xargs -r -n 1 basename | sed 's/\.\(lef\|v\)$$//' || true); \
 	test -n "$$cells" || { echo "timing: no unit has a model" >&2; exit 1; }; \
 	python3 syn/shell_netlist.py join --routed $(TIMING_DIR)/shell/logic.v \
 		--map $(TIMING_DIR)/shell/boxes.json --output $(TIMING_DIR)/top/netlist.v --keep $$cells; \
