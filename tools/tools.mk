@@ -177,7 +177,8 @@ pnr-$(1):
 # whose registers without reset may power up as suits, because synthesis replaces such a
 # register by a constant where that constant is all it is ever loaded with. The checker refuses
 # inputs in its working folder, so they are copied one folder below it. Only a proof writes the
-# verdict file.
+# verdict file. A row marked x:any lets an unknown value of the RTL stand for any value, which
+# a read past the end of an array gives.
 .PHONY: eq-$(1)
 eq-$(1):
 	@rm -rf $(PNR_DIR)/$(1)/eq && mkdir -p $(PNR_DIR)/$(1)/eq/in
@@ -200,7 +201,7 @@ eq-$(1):
 	echo "reset: {$(SYNTH_RESET): 0}"; \
 	echo "reset_cycles: 4"; \
 	echo "controls: plain"; \
-	echo "golden_x: free"; \
+	echo "golden_x: $(if $(filter any,$(call synth_unit_marker,$(1),x)),dont_care,free)"; \
 	echo "coarse_cells: true"; \
 	echo "clock: ['clk']"; \
 	echo "hints: ['in/stages']"; \
