@@ -178,7 +178,8 @@ pnr-$(1):
 # register by a constant where that constant is all it is ever loaded with. The checker refuses
 # inputs in its working folder, so they are copied one folder below it. Only a proof writes the
 # verdict file. A row marked x:any lets an unknown value of the RTL stand for any value, which
-# a read past the end of an array gives.
+# a read past the end of an array gives. A row marked pulses:timed drops the guard against
+# pulses on clocks and resets, which cannot pair the register of a reset synchronizer.
 .PHONY: eq-$(1)
 eq-$(1):
 	@rm -rf $(PNR_DIR)/$(1)/eq && mkdir -p $(PNR_DIR)/$(1)/eq/in
@@ -205,6 +206,7 @@ eq-$(1):
 	echo "coarse_cells: true"; \
 	echo "clock: ['clk']"; \
 	echo "hints: ['in/stages']"; \
+	$(if $(filter timed,$(call synth_unit_marker,$(1),pulses)),echo "control_rule: off";) \
 	echo "threads: $(PNR_JOBS)"; \
 	echo "budget_wall_s: $(EQ_WALL_S)"; } > $(PNR_DIR)/$(1)/eq/job.yaml
 	@cd $$$$(realpath $(PNR_DIR)/$(1)/eq) && eqcheck --config job.yaml
