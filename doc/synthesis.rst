@@ -255,7 +255,7 @@ Unit         Cells    Area    Util  WC setup  WC hold  BC setup  BC hold  Hold  
 ===========  =======  ======  ====  ========  =======  ========  =======  =======  ====  =======  ===========  =====  ====  ====  =======
 regs          10,020   1,370    43     305.0     38.4     583.1     36.9        -     0    9,464  Proved         1.8   0.4  -     Release
 ctu_ctrl      10,695   1,412    46     743.4     33.3     789.7     24.6        -     0   10,371  Proved         2.2   0.4  -     Release
-fetch         40,395   5,339    44     173.6     61.1    1168.5     32.5        -     0   39,428  Not proved    26.7   2.2  -     Release
+fetch         37,961   5,159    42     212.1     34.9    1168.2     28.0        1     0   36,988  Proved         7.2   1.0  171   6c7879d
 partition          -       -     -         -        -         -        -        -  1056        -  Proved         4.1   0.8  -     Earlier
 cur_store8         -       -     -         -        -         -        -        -  1132        -  Proved         4.2   0.6  -     Earlier
 cur_store16        -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
@@ -288,9 +288,25 @@ one (189,970). On the earlier RTL it added 23,189 to the 8x8 interpolation
 unit (153,068).
 
 On the earlier RTL the register unit was also proved by the stricter check,
-for every power-up of its registers without reset. The fetcher's time
-includes its equivalence check up to the end of its budget, and the times of
-the two units that did not route are those of their second attempts.
+for every power-up of its registers without reset. The times of the two units
+that did not route are those of their second attempts.
+
+The fetcher's row was measured by ``make pnr-fetch PNR_JOBS=2 EQ_WALL_S=600``
+with two threads, and its tree is the latest clock arrival at a register in
+the skew report of clock tree synthesis. Its routed netlist is proved with the
+RTL's unknown values taken as any value that serves, as the marker ``x:any``
+of its row in ``syn/units.txt`` asks. The write unit holds the left and right
+edge samples of each bank in RAM wrappers of 25 words (``u_left_edge`` and
+``u_right_edge`` of ``alt_me_fetch_write``), whose five-bit read address can
+pass the end of the array, and the RTL reads an unknown value there. The
+stricter check, in which the netlist must agree with the RTL whatever that
+value is, found no relation between the registers of the two designs and gave
+no answer four times. On the earlier RTL it was stopped by hand after 12
+minutes on one thread and after 18 minutes on four. On the release RTL it ran
+out of a budget of 24 minutes on four threads (``EQ_WALL_S=1440``), with
+2,080 registers of the RTL still unknown after the reset, and on the RTL of
+commit ``051a3fd`` out of a budget of 10 minutes on two threads. With the
+unknowns taken as any value, the check ended in a proof after 52 s.
 
 The units below did not close and are not tried again:
 
@@ -304,17 +320,6 @@ The units below did not close and are not tried again:
 * cur_store8: 3,108 violations at 6 um and 1,132 at 10 um, nearly all at
   its 24 regfile macros. The router names as the cause the wires over the
   macros and the supply straps that cross them.
-* fetch: the layout closed on the release RTL, with no DRC violation and
-  positive slack at both corners, but the equivalence check gave no answer.
-  On the earlier RTL it was stopped by hand after 12 minutes on one thread
-  and after 18 minutes on four. On the release RTL it ran on four threads
-  with the synthesis stages as hints and a wall budget of 24 minutes
-  (``EQ_WALL_S=1440``), and ended without an answer when the budget ran out.
-  It had found no relation between the registers of the two designs, and
-  2,080 registers of the RTL were still unknown after the reset. The
-  reference also holds unknown values where a read of a 25-word array in a
-  RAM wrapper (``alt_ram_1r1w``) can pass the array's end. The fetcher's
-  routed netlist is not proved.
 
 The first run of the 32x32 TZ engine stopped at pin placement, because its
 13,716 ports need more positions than every second track of the die edge
