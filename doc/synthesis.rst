@@ -1001,22 +1001,41 @@ has at least 403 ps.
 The shell was not laid out. The layout flow stops when it reads the shell's
 netlist, because the units that it holds as black boxes have no layout view.
 
-The whole coder was also laid out once by ``make pnr-cabac EQ_WALL_S=1800``,
-on the same RTL. It holds the shell's logic and times the paths between the
-units after layout. It routed every net with no router DRC violation and has
-positive slack at both corners, but its equivalence check ended without an
-answer when its budget of 30 minutes ran out, so its routed netlist is not
-proved.
+The whole coder is laid out by ``make pnr-cabac``, which ``make pnr`` runs in
+place of the unit rows. It holds the shell's logic and times the paths between
+the units after layout. Measured by ``make pnr-cabac PNR_JOBS=2 SIM_JOBS=2``
+with two threads, on the RTL of commit ``6c7879d``, it routed every net with
+no router DRC violation, has positive slack at both corners, and its routed
+netlist was proved equal to its RTL. Tree is the latest clock arrival at a
+register in the skew report of clock tree synthesis.
 
 =====  =======  ======  ====  ========  =======  ========  =======  =======  ===  =======  ===========  =====  ====  =======
 Unit   Cells    Area    Util  WC setup  WC hold  BC setup  BC hold  Hold     DRC  Routed   Equivalence  Time   Peak  Tree
                 (um2)   (%)   (ps)      (ps)     (ps)      (ps)     buffers       nets                  (min)  (GB)  (ps)
 =====  =======  ======  ====  ========  =======  ========  =======  =======  ===  =======  ===========  =====  ====  =======
-cabac  182,851  23,846    42     172.2     27.0     561.0     22.2       65    0  181,917  Not proved    39.7   6.1  312-323
+cabac  182,104  23,826    42     212.0     32.7     579.8     24.0      560    0  181,176  Proved        21.0   6.1  309
 =====  =======  ======  ====  ========  =======  ========  =======  =======  ===  =======  ===========  =====  ====  =======
 
-Synthesis took 1.4 minutes, layout 7.9 and the check 0.2, and the rest of
-the time is the equivalence check.
+Synthesis took 2.0 minutes, layout 11.6, the check 0.3 and the equivalence
+check 7.2.
+
+The whole coder's equivalence check runs without its guard against pulses on
+clocks and resets, as the marker ``pulses:timed`` of its row in
+``syn/units.txt`` asks. With the guard, the check finds no register of the
+RTL to pair with the netlist's register of the reset synchronizer
+(``u_reset_sync.rst_sync_n``) and gives no answer. A layout of the RTL of
+commit ``ab8f28f`` by ``make pnr-cabac EQ_WALL_S=1800`` ran out of that
+budget on four threads, and its job, run again with the RTL's unknown values
+taken as any value, ran out of 30 minutes on three threads. Both reports give
+the synchronizer's register among their hints, as a hazard on a reset without
+a partner in the RTL. The same job without the guard proved that routed
+netlist in 590 s on two threads. The shell's synthesized netlist, checked by
+``make eq-cabac_shell`` in place of a layout, stopped at once on the same
+register with the guard and was proved in 9 s without it. The units, which
+hold no synchronizer, are proved with the guard. Without it,
+glitches that the netlist adds on the clock and the resets are not looked for,
+and the release of each reset is signed off by the recovery and removal checks
+of the layout.
 
 Not run
 ~~~~~~~
@@ -1026,8 +1045,6 @@ Step                                 Reason
 ===================================  ========================================================
 Layout of the shell                  Its units are black boxes without a layout view, as
                                      above.
-Equivalence of the whole coder's     No answer within 30 minutes. Every unit's routed
-routed netlist                       netlist is proved.
 Netlist simulation of the coder's    Only the whole coder's netlist has run the top-level
 units                                test and the reset check (see Netlist simulation).
 Area by submodule                    ``make area`` was not run on the coder's units.
