@@ -63,14 +63,20 @@ module alt_me_win_store_sva
     assert property (eng_win_rd[bank].valid |->
                      eng_win_rd[bank].column < WinColumnWidth'(WinSlotColumns));
 
+    // The read data of the last edge is kept in a register, because the simulator runs the
+    // comparison several times faster than $stable on the whole bank width.
+    logic [(N+8)*SampleWidth-1:0] data_q;
+    logic data_held;
+
+    always_ff @(posedge clk) data_q <= win_eng_data[bank];
+    assign data_held = win_eng_data[bank] === data_q;
+
     a_data_held_between_reads :
     assert property (!$past(
         eng_win_rd[bank].valid, WinReadLatency
     ) && $past(
         rst_n, WinReadLatency
-    ) |-> $stable(
-        win_eng_data[bank]
-    ));
+    ) |-> data_held);
   end
 
 endmodule
@@ -119,23 +125,33 @@ module alt_me_cur_store_sva
   a_fme_read_known :
   assert property (!$isunknown(fme_cur_rd.valid));
 
+  // read data of the last edge, kept as in the window store checker
+  logic [N*SampleWidth-1:0] eng_data_q;
+  logic [N*SampleWidth-1:0] fme_data_q;
+  logic eng_data_held;
+  logic fme_data_held;
+
+  always_ff @(posedge clk) begin
+    eng_data_q <= cur_eng_data;
+    fme_data_q <= cur_fme_data;
+  end
+
+  assign eng_data_held = cur_eng_data === eng_data_q;
+  assign fme_data_held = cur_fme_data === fme_data_q;
+
   a_eng_data_held_between_reads :
   assert property (!$past(
       eng_cur_rd.valid, CurReadLatency
   ) && $past(
       rst_n, CurReadLatency
-  ) |-> $stable(
-      cur_eng_data
-  ));
+  ) |-> eng_data_held);
 
   a_fme_data_held_between_reads :
   assert property (!$past(
       fme_cur_rd.valid, CurReadLatency
   ) && $past(
       rst_n, CurReadLatency
-  ) |-> $stable(
-      cur_fme_data
-  ));
+  ) |-> fme_data_held);
 
 endmodule
 
