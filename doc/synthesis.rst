@@ -861,7 +861,7 @@ each constraint file, on the RTL of commit ``34baba1``).
 Port delays counted from                                  Hold buffers  Tree at WC
 ========================================================  ============  ===========
 The clock at one register (``syn/alt_cabac.sdc``)                    0  70 ps
-The ideal clock (release ``syn/alt_me.sdc``)                        5  70 ps
+The ideal clock (release ``syn/alt_me.sdc``)                         5  70 ps
 A virtual clock with a source latency of 150 ps                     71  150 ps
 ========================================================  ============  ===========
 
