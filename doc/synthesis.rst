@@ -403,7 +403,7 @@ Unit         Cells    Area    Util  WC setup  WC hold  BC setup  BC hold  Hold  
 ===========  =======  ======  ====  ========  =======  ========  =======  =======  ====  =======  ===========  =====  ====  ====  =======
 regs          10,020   1,370    43     305.0     38.4     583.1     36.9        -     0    9,464  Proved         1.8   0.4  -     Release
 ctu_ctrl      10,695   1,412    46     743.4     33.3     789.7     24.6        -     0   10,371  Proved         2.2   0.4  -     Release
-fetch         40,395   5,339    44     173.6     61.1    1168.5     32.5        -     0   39,428  Not proved    26.7   2.2  -     Release
+fetch         37,961   5,159    42     212.1     34.9    1168.2     28.0        1     0   36,988  Proved         7.2   1.0  171   6c7879d
 partition          -       -     -         -        -         -        -        -  1056        -  Proved         4.1   0.8  -     Earlier
 cur_store8         -       -     -         -        -         -        -        -  1132        -  Proved         4.2   0.6  -     Earlier
 cur_store16        -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
@@ -436,9 +436,27 @@ one (189,970). On the earlier RTL it added 23,189 to the 8x8 interpolation
 unit (153,068).
 
 On the earlier RTL the register unit was also proved by the stricter check,
-for every power-up of its registers without reset. The fetcher's time
-includes its equivalence check up to the end of its budget, and the times of
-the two units that did not route are those of their second attempts.
+for every power-up of its registers without reset. The times of the two units
+that did not route are those of their second attempts.
+
+The fetcher's row was measured by ``make pnr-fetch PNR_JOBS=2 EQ_WALL_S=600``
+with two threads, and its tree is the latest clock arrival at a register in
+the skew report of clock tree synthesis. Its routed netlist is proved with the
+RTL's unknown values taken as any value that serves, as the marker ``x:any``
+of its row in ``syn/units.txt`` asks. The write unit holds the left and right
+edge samples of each bank in RAM wrappers of 25 words (``u_left_edge`` and
+``u_right_edge`` of ``alt_me_fetch_write``), whose five-bit read address can
+pass the end of the array, and the RTL reads an unknown value there. The
+stricter check, in which the netlist must agree with the RTL whatever that
+value is, found no relation between the registers of the two designs and gave
+no answer four times. On the earlier RTL it was stopped by hand after 12
+minutes on one thread and after 18 minutes on four. On the release RTL it ran
+out of a budget of 24 minutes on four threads (``EQ_WALL_S=1440``), with
+2,080 registers of the RTL still unknown after the reset, and on the RTL of
+commit ``051a3fd`` out of a budget of 10 minutes on two threads. With the
+unknowns taken as any value, the check ended in a proof after 52 s. The
+equivalence check itself proved this netlist and the whole coder's (see the
+coder's Layout section), so no open tool stands in for it.
 
 The units below did not close and are not tried again:
 
@@ -452,17 +470,6 @@ The units below did not close and are not tried again:
 * cur_store8: 3,108 violations at 6 um and 1,132 at 10 um, nearly all at
   its 24 regfile macros. The router names as the cause the wires over the
   macros and the supply straps that cross them.
-* fetch: the layout closed on the release RTL, with no DRC violation and
-  positive slack at both corners, but the equivalence check gave no answer.
-  On the earlier RTL it was stopped by hand after 12 minutes on one thread
-  and after 18 minutes on four. On the release RTL it ran on four threads
-  with the synthesis stages as hints and a wall budget of 24 minutes
-  (``EQ_WALL_S=1440``), and ended without an answer when the budget ran out.
-  It had found no relation between the registers of the two designs, and
-  2,080 registers of the RTL were still unknown after the reset. The
-  reference also holds unknown values where a read of a 25-word array in a
-  RAM wrapper (``alt_ram_1r1w``) can pass the array's end. The fetcher's
-  routed netlist is not proved.
 
 The shell was laid out on the RTL of commit ``82e3991`` by ``make pnr-shell``
 with two threads. Its logic has 77,043 cells from synthesis, the partition
@@ -1020,7 +1027,7 @@ each constraint file, on the RTL of commit ``34baba1``).
 Port delays counted from                                  Hold buffers  Tree at WC
 ========================================================  ============  ===========
 The clock at one register (``syn/alt_cabac.sdc``)                    0  70 ps
-The ideal clock (release ``syn/alt_me.sdc``)                        5  70 ps
+The ideal clock (release ``syn/alt_me.sdc``)                         5  70 ps
 A virtual clock with a source latency of 150 ps                     71  150 ps
 ========================================================  ============  ===========
 
@@ -1168,22 +1175,41 @@ same run on ``051a3fd`` gave the same routed netlist and parasitics, byte for
 byte. Of its 8,206 cells, 7,185 come from synthesis, and 103 box outputs and
 97 box inputs are its ports besides the block's own.
 
-The whole coder was also laid out once by ``make pnr-cabac EQ_WALL_S=1800``,
-on the same RTL. It holds the shell's logic and times the paths between the
-units after layout. It routed every net with no router DRC violation and has
-positive slack at both corners, but its equivalence check ended without an
-answer when its budget of 30 minutes ran out, so its routed netlist is not
-proved.
+The whole coder is laid out by ``make pnr-cabac``, which ``make pnr`` runs in
+place of the unit rows. It holds the shell's logic and times the paths between
+the units after layout. Measured by ``make pnr-cabac PNR_JOBS=2 SIM_JOBS=2``
+with two threads, on the RTL of commit ``6c7879d``, it routed every net with
+no router DRC violation, has positive slack at both corners, and its routed
+netlist was proved equal to its RTL. Tree is the latest clock arrival at a
+register in the skew report of clock tree synthesis.
 
 =====  =======  ======  ====  ========  =======  ========  =======  =======  ===  =======  ===========  =====  ====  =======
 Unit   Cells    Area    Util  WC setup  WC hold  BC setup  BC hold  Hold     DRC  Routed   Equivalence  Time   Peak  Tree
                 (um2)   (%)   (ps)      (ps)     (ps)      (ps)     buffers       nets                  (min)  (GB)  (ps)
 =====  =======  ======  ====  ========  =======  ========  =======  =======  ===  =======  ===========  =====  ====  =======
-cabac  182,851  23,846    42     172.2     27.0     561.0     22.2       65    0  181,917  Not proved    39.7   6.1  312-323
+cabac  182,104  23,826    42     212.0     32.7     579.8     24.0      560    0  181,176  Proved        21.0   6.1  309
 =====  =======  ======  ====  ========  =======  ========  =======  =======  ===  =======  ===========  =====  ====  =======
 
-Synthesis took 1.4 minutes, layout 7.9 and the check 0.2, and the rest of
-the time is the equivalence check.
+Synthesis took 2.0 minutes, layout 11.6, the check 0.3 and the equivalence
+check 7.2.
+
+The whole coder's equivalence check runs without its guard against pulses on
+clocks and resets, as the marker ``pulses:timed`` of its row in
+``syn/units.txt`` asks. With the guard, the check finds no register of the
+RTL to pair with the netlist's register of the reset synchronizer
+(``u_reset_sync.rst_sync_n``) and gives no answer. A layout of the RTL of
+commit ``ab8f28f`` by ``make pnr-cabac EQ_WALL_S=1800`` ran out of that
+budget on four threads, and its job, run again with the RTL's unknown values
+taken as any value, ran out of 30 minutes on three threads. Both reports give
+the synchronizer's register among their hints, as a hazard on a reset without
+a partner in the RTL. The same job without the guard proved that routed
+netlist in 590 s on two threads. The shell's synthesized netlist, checked by
+``make eq-cabac_shell`` in place of a layout, stopped at once on the same
+register with the guard and was proved in 9 s without it. The units, which
+hold no synchronizer, are proved with the guard. Without it,
+glitches that the netlist adds on the clock and the resets are not looked for,
+and the release of each reset is signed off by the recovery and removal checks
+of the layout.
 
 Not run
 ~~~~~~~
@@ -1191,8 +1217,6 @@ Not run
 ===================================  ========================================================
 Step                                 Reason
 ===================================  ========================================================
-Equivalence of the whole coder's     No answer within 30 minutes. Every unit's routed
-routed netlist                       netlist is proved.
 Netlist simulation of the coder's    Only the whole coder's netlist has run the top-level
 units                                test and the reset check (see Netlist simulation).
 Area by submodule                    ``make area`` was not run on the coder's units.

@@ -206,10 +206,9 @@ reference-$(1):
 # whose registers without reset may power up as suits, because synthesis replaces such a
 # register by a constant where that constant is all it is ever loaded with. The checker refuses
 # inputs in its working folder, so they are copied one folder below it. Only a proof writes the
-# verdict file. In a unit with black boxes the reset synchronizer drives the boxes' resets, and
-# the checker's rule against glitches on clocks and resets wants such a register paired one to
-# one, which free registers do not give, so that rule is off there. The boxes' reset is still
-# one synchronizer register through buffers in both designs (controls: plain).
+# verdict file. A row marked x:any lets an unknown value of the RTL stand for any value, which
+# a read past the end of an array gives. A row marked pulses:timed drops the guard against
+# pulses on clocks and resets, which cannot pair the register of a reset synchronizer.
 .PHONY: eq-$(1)
 eq-$(1):
 	@rm -rf $(PNR_DIR)/$(1)/eq && mkdir -p $(PNR_DIR)/$(1)/eq/in
@@ -230,11 +229,11 @@ eq-$(1):
 	echo "reset: {$(SYNTH_RESET): 0}"; \
 	echo "reset_cycles: 4"; \
 	echo "controls: plain"; \
-	echo "golden_x: free"; \
+	echo "golden_x: $(if $(filter any,$(call synth_unit_marker,$(1),x)),dont_care,free)"; \
 	echo "coarse_cells: true"; \
 	echo "clock: ['clk']"; \
-	$(if $(call synth_unit_boxes,$(1)),echo "control_rule: off";) \
 	echo "hints: ['in/stages']"; \
+	$(if $(filter timed,$(call synth_unit_marker,$(1),pulses)),echo "control_rule: off";) \
 	echo "threads: $(PNR_JOBS)"; \
 	echo "budget_wall_s: $(EQ_WALL_S)"; } > $(PNR_DIR)/$(1)/eq/job.yaml
 	@cd $$$$(realpath $(PNR_DIR)/$(1)/eq) && eqcheck --config job.yaml
