@@ -482,7 +482,8 @@ keeps no parasitics of a layout with shorts, so the shell has no slack
 figures and the check did not run. The equivalence check, with the boxes
 compared at their 49,520 pins, ended without an answer when its budget of
 60 minutes ran out. The shell holds the fetcher, whose routed netlist alone
-has not been proved either. A second run on the RTL of commit ``6c7879d``
+was proved only with its row marked ``x:any``. The shell's row is not marked
+so, and its check was not run that way. A second run on the RTL of commit ``6c7879d``
 gave the same routed netlist, reference and box file, byte for byte, and the
 same 364 violations, so its equivalence check was stopped.
 
