@@ -28,12 +28,21 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 # A test top with regfile macros routed clean with a halo of 6 um around each macro and not
-# with 2 um. The platform's 10 um did no better here: the partition comparator ended with 915
-# router DRC violations at 6 um and 1,056 at 10 um, all at the regfile macros.
+# with 2 um.
 export MACRO_PLACE_HALO = 6 6
 
 # the fake memories have no layout
 export GDS_ALLOW_EMPTY = fake.*
+
+# The macro placer leaves pockets of rows between the staggered macros of the 64x64 window
+# store that no metal 5 strap of the supply grid reaches, so rows keep 4 um from its macros.
+ifneq ($(filter win_store64,$(notdir $(WORK_HOME))),)
+export MACRO_ROWS_HALO_X = 4
+export MACRO_ROWS_HALO_Y = 4
+endif
+
+# vias kept off the regfile macros' pins
+export POST_PDN_TCL = $(LAYOUT_DIR)/macro_vias.tcl
 
 # reset timing starts once placement has buffered the reset nets
 export PRE_CTS_TCL = $(LAYOUT_DIR)/time_resets.tcl
