@@ -266,10 +266,10 @@ win_store16        -       -     -         -        -         -        -        
 win_store32        -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
 win_store64        -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
 shell              -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
-tz8          112,857  13,929    52     387.5     29.0     690.5     17.6   26,487     0  115,736  Proved         7.1   2.2  -     Release
-tz16         193,118  23,655    55     277.1     52.6     601.1     23.5   49,965     0  198,034  Proved        11.4   2.9  -     Release
+tz8           88,101  11,719    44     361.7     39.9     748.2     21.4        0     0   90,979  Proved         9.3   2.2  274   051a3fd
+tz16         143,993  19,001    44     474.3     36.5     679.0     24.3       15     0  148,909  Proved        16.4   3.0  312   051a3fd
 interp8      195,543  26,437    46     390.1     64.6     793.5     25.5   23,189     0  207,442  Proved        11.7   2.8  -     Earlier
-tz32         335,004  41,156    59     142.8     44.5     559.9     17.3  100,596     0  345,285  Proved        15.7   4.3  -     Release
+tz32         233,034  31,003    44     438.4     36.2     699.9     23.0       34     0  243,315  Proved        34.3   4.4  333   051a3fd
 fme16              -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
 fme8               -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
 interp16           -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
@@ -281,11 +281,33 @@ fme64              -       -     -         -        -         -        -        
 ===========  =======  ======  ====  ========  =======  ========  =======  =======  ====  =======  ===========  =====  ====  ====  =======
 
 Every unit that routed has positive setup and hold slack at both corners,
-so no RTL path was changed for timing. Hold repair is a large share of the
-parts' cells. It added 26,487 buffers to the 8x8 TZ engine (73,285 cells
-from synthesis), 49,965 to the 16x16 one (117,544) and 100,596 to the 32x32
-one (189,970). On the earlier RTL it added 23,189 to the 8x8 interpolation
-unit (153,068).
+so no RTL path was changed for timing. Under the release constraints, hold
+repair padded nearly every input bit of the parts and made up a large share
+of their cells. With the port delays counted from a register's clock it adds
+almost nothing. The table gives the hold buffers of each part under both
+constraint files, measured by ``make pnr-UNIT``.
+
+=====  ==========================  ===========  ============  =======
+Part   Port delays counted from    Cells from   Hold buffers  RTL
+                                   synthesis
+=====  ==========================  ===========  ============  =======
+tz8    The ideal clock (release)        73,285        26,487  Release
+tz8    The clock at one register        73,643             0  051a3fd
+tz16   The ideal clock (release)       117,544        49,965  Release
+tz16   The clock at one register       117,647            15  051a3fd
+tz32   The ideal clock (release)       189,970       100,596  Release
+tz32   The clock at one register       190,217            34  051a3fd
+=====  ==========================  ===========  ============  =======
+
+Hold repair still runs on every part and found no violation in these. The
+buffers that it adds pad paths between registers of the part whose hold
+slack is positive but below the router's margin for coupling and variation
+(16.5 ps at worst in the 32x32 TZ engine), and one buffer of the 16x16
+engine pads ``rst_n``. The tree column gives the latest arrival of the clock
+at a register at the slow corner, and the earliest is 35 to 48 ps before it.
+On the earlier RTL
+hold repair added 23,189 buffers to the 8x8 interpolation unit (153,068
+cells from synthesis) under the release constraints.
 
 On the earlier RTL the register unit was also proved by the stricter check,
 for every power-up of its registers without reset. The fetcher's time
