@@ -496,7 +496,7 @@ Registers
 Offset           Name             Access  Reset        Meaning
 ===============  ===============  ======  ===========  ================================================
 0x000            ID               RO      0x43414241   block identifier
-0x004            VERSION          RO      0x00000100   major 31:16, minor 15:0
+0x004            VERSION          RO      0x00010000   major 31:16, minor 15:0
 0x008            CONTROL          RW      0x00000003   bit 0 CODER_ENABLE, bit 1 ESTIMATOR_ENABLE,
                                                        bit 2 ABORT (writes 1 to abort, reads 0)
 0x00C            STATUS           RO      0x00000001   bit 0 IDLE, bit 1 DROPPING
@@ -525,7 +525,11 @@ record is accepted.
 
 A CTU is counted, and an error is captured, two cycles after its record is
 accepted, or three for an error found in a CU record, so a clear that
-completes in that window does not see it.
+completes in that window does not see it. An abort is captured within four
+cycles of the write that sets ABORT, and whether a clear in that window sees
+it is free. An IRQ_STATUS bit whose event falls in the cycle of its clear
+stays set, and an error in the cycle of a clear of IRQ_STATUS.ERROR is
+captured in ERROR_INFO as the first error after that clear.
 
 ERROR_INFO captures the kind and the CTB address of the first error after it
 was last cleared, and is cleared when IRQ_STATUS.ERROR is written with 1. Its
