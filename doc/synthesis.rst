@@ -273,7 +273,7 @@ tz32         233,034  31,003    44     438.4     36.2     699.9     23.0       3
 fme16              -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
 fme8               -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
 interp16           -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
-tz64               -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
+tz64         422,972  55,142    45     377.5     39.3     649.1     23.8      231     0  443,531  Proved        73.6   6.6  421   051a3fd
 fme32              -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
 interp32           -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
 interp64           -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
@@ -284,8 +284,9 @@ Every unit that routed has positive setup and hold slack at both corners,
 so no RTL path was changed for timing. Under the release constraints, hold
 repair padded nearly every input bit of the parts and made up a large share
 of their cells. With the port delays counted from a register's clock it adds
-almost nothing. The table gives the hold buffers of each part under both
-constraint files, measured by ``make pnr-UNIT``.
+almost nothing. The table gives the hold buffers of each TZ engine under the
+constraints above, and under the release constraints for those laid out on
+the release, measured by ``make pnr-UNIT``.
 
 =====  ==========================  ===========  ============  =======
 Part   Port delays counted from    Cells from   Hold buffers  RTL
@@ -297,17 +298,24 @@ tz16   The ideal clock (release)       117,544        49,965  Release
 tz16   The clock at one register       117,647            15  051a3fd
 tz32   The ideal clock (release)       189,970       100,596  Release
 tz32   The clock at one register       190,217            34  051a3fd
+tz64   The clock at one register       338,012           231  051a3fd
 =====  ==========================  ===========  ============  =======
 
 Hold repair still runs on every part and found no violation in these. The
-buffers that it adds pad paths between registers of the part whose hold
-slack is positive but below the router's margin for coupling and variation
-(16.5 ps at worst in the 32x32 TZ engine), and one buffer of the 16x16
-engine pads ``rst_n``. The tree column gives the latest arrival of the clock
-at a register at the slow corner, and the earliest is 35 to 48 ps before it.
-On the earlier RTL
+buffers that it adds pad endpoints whose hold slack is positive but below
+the router's margin for coupling and variation (6.1 ps at worst, in the
+64x64 TZ engine). Nearly all of them are paths between registers of the
+part. One buffer of the 16x16 engine pads ``rst_n``, and 12 of the 64x64
+engine's pad bits of ``cur_eng_data``. The tree column gives the latest
+arrival of the clock at a register at the slow corner, and the earliest is
+35 to 48 ps before it. On the earlier RTL and under the release constraints,
 hold repair added 23,189 buffers to the 8x8 interpolation unit (153,068
-cells from synthesis) under the release constraints.
+cells from synthesis).
+
+The final report of the 64x64 TZ engine stopped when the build disk filled,
+after routing. The report, the GDS merge and the check were run again from
+its routed layout by the flow's own steps, the routed netlist came out the
+same, and its time includes both runs.
 
 On the earlier RTL the register unit was also proved by the stricter check,
 for every power-up of its registers without reset. The fetcher's time
