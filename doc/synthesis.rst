@@ -268,7 +268,7 @@ win_store64        -       -     -         -        -         -        -        
 shell              -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
 tz8           88,101  11,719    44     361.7     39.9     748.2     21.4        0     0   90,979  Proved         9.3   2.2  274   051a3fd
 tz16         143,993  19,001    44     474.3     36.5     679.0     24.3       15     0  148,909  Proved        16.4   3.0  312   051a3fd
-interp8      195,543  26,437    46     390.1     64.6     793.5     25.5   23,189     0  207,442  Proved        11.7   2.8  -     Earlier
+interp8      170,702  24,115    42     420.6     28.7     770.6     20.0      199     0  181,519  Proved        13.5   3.1  290   6c7879d
 tz32         233,034  31,003    44     438.4     36.2     699.9     23.0       34     0  243,315  Proved        34.3   4.4  333   051a3fd
 fme16              -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
 fme8               -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
@@ -301,16 +301,22 @@ tz32   The clock at one register       190,217            34  051a3fd
 tz64   The clock at one register       338,012           231  051a3fd
 =====  ==========================  ===========  ============  =======
 
+The 8x8 interpolation unit took 23,189 hold buffers (153,068 cells from
+synthesis) under the release constraints, on the earlier RTL, and 199
+(153,503) under the constraints above, on the RTL of commit ``6c7879d``.
+
 Hold repair still runs on every part and found no violation in these. The
 buffers that it adds pad endpoints whose hold slack is positive but below
 the router's margin for coupling and variation (6.1 ps at worst, in the
-64x64 TZ engine). Nearly all of them are paths between registers of the
-part. One buffer of the 16x16 engine pads ``rst_n``, and 12 of the 64x64
-engine's pad bits of ``cur_eng_data``. The tree column gives the latest
-arrival of the clock at a register at the slow corner, and the earliest is
-35 to 48 ps before it. On the earlier RTL and under the release constraints,
-hold repair added 23,189 buffers to the 8x8 interpolation unit (153,068
-cells from synthesis).
+64x64 TZ engine). In the TZ engines most of them pad short paths between
+registers, such as the shift of the SAD unit's line (``u_sad.line_q``) and
+the 64x64 engine's SAD trees. A few pad inputs, ``rst_n`` in the 16x16
+engine and bits of ``cur_eng_data`` in the 64x64 one. In the 8x8
+interpolation unit all but one pad the flops of its block buffer
+(``g_raw``), which take ``eng_fme_block_rows`` from the part's inputs
+through a write multiplexer alone. The tree column gives the latest arrival
+of the clock at a register at the slow corner, and the earliest is 35 to
+48 ps before it.
 
 The final report of the 64x64 TZ engine stopped when the build disk filled,
 after routing. The report, the GDS merge and the check were run again from
