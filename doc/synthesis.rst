@@ -414,14 +414,14 @@ win_store16   99,774  48,777    42    1010.9     36.3    1200.5     20.4       1
 win_store32        -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
 win_store64        -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
 shell              -       -     -         -        -         -        -      284   364        -  Not proved    71.1   1.6  -     82e3991
-tz8          112,857  13,929    52     387.5     29.0     690.5     17.6   26,487     0  115,736  Proved         7.1   2.2  -     Release
-tz16         193,118  23,655    55     277.1     52.6     601.1     23.5   49,965     0  198,034  Proved        11.4   2.9  -     Release
-interp8      195,543  26,437    46     390.1     64.6     793.5     25.5   23,189     0  207,442  Proved        11.7   2.8  -     Earlier
-tz32         335,004  41,156    59     142.8     44.5     559.9     17.3  100,596     0  345,285  Proved        15.7   4.3  -     Release
-fme16              -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
+tz8           88,101  11,719    44     361.7     39.9     748.2     21.4        0     0   90,979  Proved         9.3   2.2  274   051a3fd
+tz16         143,993  19,001    44     474.3     36.5     679.0     24.3       15     0  148,909  Proved        16.4   3.0  312   051a3fd
+interp8      170,702  24,115    42     420.6     28.7     770.6     20.0      199     0  181,519  Proved        13.5   3.1  290   6c7879d
+tz32         233,034  31,003    44     438.4     36.2     699.9     23.0       34     0  243,315  Proved        34.3   4.4  333   051a3fd
+fme16        259,792  34,326    42     452.4     31.9     953.4     28.5    2,359     0  288,103  Proved        12.8   4.3  481   6c7879d
 fme8               -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
 interp16           -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
-tz64               -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
+tz64         422,972  55,142    45     377.5     39.3     649.1     23.8      231     0  443,531  Proved        73.6   6.6  421   051a3fd
 fme32              -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
 interp32           -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
 interp64           -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
@@ -429,11 +429,57 @@ fme64              -       -     -         -        -         -        -        
 ===========  =======  ======  ====  ========  =======  ========  =======  =======  ====  =======  ===========  =====  ====  ====  =======
 
 Every unit that routed has positive setup and hold slack at both corners,
-so no RTL path was changed for timing. Hold repair is a large share of the
-parts' cells. It added 26,487 buffers to the 8x8 TZ engine (73,285 cells
-from synthesis), 49,965 to the 16x16 one (117,544) and 100,596 to the 32x32
-one (189,970). On the earlier RTL it added 23,189 to the 8x8 interpolation
-unit (153,068).
+so no RTL path was changed for timing. Under the release constraints, hold
+repair padded nearly every input bit of the parts and made up a large share
+of their cells. With the port delays counted from a register's clock it adds
+almost nothing. The table gives the hold buffers of each TZ engine under the
+constraints above, and under the release constraints for those laid out on
+the release, measured by ``make pnr-UNIT``.
+
+=====  ==========================  ===========  ============  =======
+Part   Port delays counted from    Cells from   Hold buffers  RTL
+                                   synthesis
+=====  ==========================  ===========  ============  =======
+tz8    The ideal clock (release)        73,285        26,487  Release
+tz8    The clock at one register        73,643             0  051a3fd
+tz16   The ideal clock (release)       117,544        49,965  Release
+tz16   The clock at one register       117,647            15  051a3fd
+tz32   The ideal clock (release)       189,970       100,596  Release
+tz32   The clock at one register       190,217            34  051a3fd
+tz64   The clock at one register       338,012           231  051a3fd
+=====  ==========================  ===========  ============  =======
+
+The 8x8 interpolation unit took 23,189 hold buffers (153,068 cells from
+synthesis) under the release constraints, on the earlier RTL, and 199
+(153,503) under the constraints above, on the RTL of commit ``6c7879d``.
+
+Hold repair still runs on every part and found no violation in these. The
+buffers that it adds pad endpoints whose hold slack is positive but below
+the router's margin for coupling and variation (6.1 ps at worst, in the
+64x64 TZ engine). In the TZ engines most of them pad short paths between
+registers, such as the shift of the SAD unit's line (``u_sad.line_q``) and
+the 64x64 engine's SAD trees. A few pad inputs, ``rst_n`` in the 16x16
+engine and bits of ``cur_eng_data`` in the 64x64 one. In the 8x8
+interpolation unit all but one pad the flops of its block buffer
+(``g_raw``), which take ``eng_fme_block_rows`` from the part's inputs
+through a write multiplexer alone. The tree column gives the latest arrival
+of the clock at a register at the slow corner, and the earliest is 35 to
+48 ps before it in the TZ engines and the interpolation unit.
+
+The 16x16 refinement cost part is laid out at full size, with its seven
+lanes. Its hold repair found real violations, at 2 endpoints after clock
+tree synthesis and at 53 after global routing (by up to 17.9 ps), and added
+2,359 buffers (233,405 cells from synthesis). Of these, 1,836 end at the
+first stage of the lanes (``sad_abs_s1`` and ``diff_s1``), which the current
+rows reach from four regfile macros through one subtraction. The tree
+reaches the clock pins of those macros at 178 ps at the slow corner, and
+the lanes' registers at up to 481 ps. The tightest hold path into the
+endpoint that had failed by most starts at one of those macros.
+
+The final report of the 64x64 TZ engine stopped when the build disk filled,
+after routing. The report, the GDS merge and the check were run again from
+its routed layout by the flow's own steps, the routed netlist came out the
+same, and its time includes both runs.
 
 On the earlier RTL the register unit was also proved by the stricter check,
 for every power-up of its registers without reset.
@@ -456,7 +502,6 @@ commit ``051a3fd`` out of a budget of 10 minutes on two threads. With the
 unknowns taken as any value, the check ended in a proof after 52 s. The
 equivalence check itself proved this netlist and the whole coder's (see the
 coder's Layout section), so no open tool stands in for it.
-
 
 The register unit, the CTU controller, the partition comparator and the
 stores were laid out with two threads. With the release constraint file
