@@ -175,15 +175,15 @@ cur_store*   424 to 870  Write port inputs to the macro pins.
 Unit boundaries
 ---------------
 
-Every unit and part is timed alone, with the block's port budgets on its
-ports (625 ps of input and output delay against a period of 2,083 ps). Paths
-between units are bounded by those budgets and are not timed together,
-neither in synthesis nor in layout, and no timing model of a laid-out unit is
-used at a higher level. Inside the shell the paths between the register unit,
-the CTU controller, the fetcher and the partition comparator are timed in
-place. Inside a cluster the paths between the TZ engine, the interpolation
-unit and the refinement cost unit cross part ports and are bounded the same
-way.
+Every unit and part is laid out alone, with the block's port budgets on its
+ports (625 ps of input and output delay against a period of 2,083 ps). The
+budgets bound a path between two units only if each side keeps to its share,
+and a unit laid out alone is not held to that. Its outputs need only arrive
+1,458 ps after the clock, and a path from an input to its registers may take
+up to 1,458 ps, so two units that each meet their own budgets can together
+take more than the period. Inside the shell the paths between the
+register unit, the CTU controller, the fetcher and the partition comparator
+are timed in place.
 
 The synthesis runs give the ports' own delays. Outputs settle at most 591 ps
 after the clock in a cluster, 157 ps in a store, 206 ps in the CTU
@@ -192,6 +192,147 @@ needs at most 1,000 ps, a store 1,053 ps, the CTU controller 1,214 ps and the
 partition comparator 1,011 ps. The longest path across a cluster or store
 boundary is therefore at most 1,805 ps (a cluster output into the CTU
 controller), before the clock tree and the wire between the units.
+
+Top-level timing
+~~~~~~~~~~~~~~~~
+
+``make timing-top`` times the paths between the laid-out units at the top
+level. The routed layout of each unit, with its parasitics and its clock
+propagated through its own tree, is written as a timing model and an abstract
+at both corners. A model stands for every black box of the shell with the
+unit's module and size (``N``), so the replica of quadrant 0 stands for all
+four. A cluster is laid out as its three parts, so its view at the top is its
+glue (the clock gate and the OR of its enables), synthesized from a row of
+``syn/timing_units.txt`` with the parts as black boxes, and the parts' models
+inside it. The shell's netlist is then timed with the boxes in place at both
+corners, with the clock propagated. It comes from the shell's layout, with its
+parasitics and clock tree, or from synthesis, where its registers have no
+tree. A box without a model is left out, and no path through it is timed. The
+clock reaches each model's clock pin without a tree at the top, so a path into
+a unit sees that unit's own tree alone.
+
+=======================  ===============================  ==============================
+Variable                 Default                          Meaning
+=======================  ===============================  ==============================
+``TIMING_SHELL``         ``shell``                        Unit row of the shell
+``TIMING_SHELL_FROM``    ``layout``                       ``layout`` or ``synthesis``
+``TIMING_SHELL_LAYOUT``  ``TIMING_LAYOUTS``/shell          Layout folder of the shell
+``TIMING_UNITS``         Every unit that ``make pnr``     Units that give models
+                         lays out, but the shell
+``TIMING_LAYOUTS``       ``build/pnr``                    Layout folders of the units,
+                                                          which are only read
+``TIMING_WHOLE``                                          Layout folder of the whole
+                                                          block, timed the same way
+``TIMING_VIEWS``         Every row of                     Clusters given a view
+                         ``syn/timing_units.txt``
+``TIMING_DIR``           ``build/timing``                 Models, netlists and reports
+=======================  ===============================  ==============================
+
+``top/timing.rpt`` gives the worst setup and hold slack of the whole top at
+each corner, the worst path into and out of each unit from the shell's
+registers and the other units at each corner, and the worst of those. A path
+from a block input or to a block output counts in the whole top's figures
+only. ``top/paths.rpt`` holds the five latest and five earliest paths at each
+corner. Units that gave no model are listed as left out.
+
+The coder was timed this way from the layouts of its eight units on the RTL
+of commit ``ab8f28f`` (see Layout under CABAC coder), by ``make timing-top
+TIMING_SHELL=cabac_shell TIMING_LAYOUTS=DIR`` with ``TIMING_UNITS`` naming
+the eight units and their layout folders in ``DIR``. The synthesized shell
+was built on ``ab8f28f`` (``TIMING_SHELL_FROM=synthesis``). The routed shell
+is the layout of ``make pnr-cabac_shell`` (see Layout under CABAC coder),
+whose shell module (``alt_cabac_top``) is that of ``ab8f28f``. The whole
+layout on ``ab8f28f`` was timed in the same run (``TIMING_WHOLE``). Slack is
+in ps.
+
+===================================================  ===========  ===========  ===========
+Path                                                 Models,      Models,      Whole
+                                                     synthesized  routed       layout
+                                                     shell        shell
+===================================================  ===========  ===========  ===========
+Worst setup between units, WC                             -202.7       -202.7        172.2
+Worst hold between units, WC                                19.5         34.3         74.6
+Worst setup between units, BC                              985.2        985.2      1,173.0
+Worst hold between units, BC                               -18.4         -0.8         33.6
+Out of the arithmetic coder (into the register            -202.7       -202.7        243.2
+unit's bin count), WC setup
+Out of the packer (into the same counter), WC setup        -20.6        -20.6        488.5
+Into the arithmetic coder (from the context                436.7        436.7        172.2
+unit), WC setup
+Whole top, WC setup                                       -202.7       -202.7        172.2
+Whole top, WC hold                                        -144.8        -58.4         27.0
+Whole top, BC hold                                         -82.4        -28.1         22.2
+===================================================  ===========  ===========  ===========
+
+The models find a setup failure that the whole layout does not have. The
+arithmetic coder's bin count (``bin_count``) leaves its unit 1,190 ps after
+the clock at the slow corner and needs 1,095 ps inside the register unit, so
+the pair misses by 203 ps, although each unit meets its own budgets. The
+whole layout times the same path, from ``bc_op_q`` to ``bin_count_q``, with
+243 ps to spare, because there the placer and the sizer work on both halves
+of the path at once. The packer's ready (``bac_chunk_ready``) into the same
+counter misses by 21 ps. The models are also optimistic where the wire
+between units is long: the context unit's packet into the arithmetic coder
+has 437 ps by the models, which count no wire and no tree at the top, and
+172 ps in the whole layout, where the path into the range update
+(``range_q``) is the coder's latest.
+
+Hold depends on the clock trees, which the models do not balance. With the
+synthesized shell its registers have no tree while every unit brings its own
+(32 to 229 ps at the slow corner), so a path from a shell register into a
+unit misses hold by up to 18 ps at the fast corner. With the routed shell the
+worst between units is 1 ps short, from the merge unit's packet into the
+context unit, whose trees of 32 and 152 ps no tree at the top balances. The
+whole top's worst hold is a block input that goes straight into a unit's
+registers (``est_req_data`` into the estimator). The whole layout has
+positive setup and hold slack on every path between units, and its latest
+path is one of them.
+
+The motion-estimation block was timed from the layouts that existed when
+this was run, all made by other branches on RTL whose stores and TZ engines
+are those of commit ``051a3fd`` (unchanged up to ``6c7879d``): the four
+current stores and the 8x8, 16x16 and 32x32 window stores, laid out with the
+vias over the regfile macros' pins blocked, and the 64x64 TZ engine. The
+shell is that of the layout table below, on the RTL of commit ``6c7879d``
+(``make timing-top TIMING_LAYOUTS=DIR TIMING_SHELL_LAYOUT=build/pnr/shell``,
+with the units' layout folders in ``DIR``). The 64x64 window store had no
+layout, and no interpolation or refinement part had one, so the 64x64
+cluster's view holds its TZ engine alone and the other clusters are left
+out. The paths timed are those between the shell, the stores and that
+engine. The shell's layout wrote no parasitics (see Layout), so its routed
+netlist was timed without wire loads, with its buffers and clock tree. An
+earlier run with the current stores alone also timed the synthesized shell
+(``TIMING_SHELL_FROM=synthesis``, on the RTL of commit ``82e3991``).
+
+=================================  ==================  ==================
+Path between units                 Routed shell,       Synthesized shell,
+                                   stores and 64x64    current stores
+                                   TZ engine
+=================================  ==================  ==================
+Worst setup, WC                               1,058.7            -3,982.0
+Worst hold, WC                                 -147.0              -173.4
+Worst setup, BC                               1,562.9              -351.3
+Worst hold, BC                                  -92.3              -133.0
+=================================  ==================  ==================
+
+With the routed shell every path between units meets setup by over
+1,050 ps, and hold fails where a unit's own clock tree is far longer than
+the tree at the launching register, because no tree at the top balances
+them. The CTU controller's job register into the 64x64 TZ engine
+(``ctrl_eng_job``) misses hold by 147 ps at the slow corner and 86 ps at the
+fast one, where the engine's own tree takes 421 ps at the slow corner. The fetcher's fill of the 32x32 window store (``fetch_win_wr``)
+misses by 78 and 92 ps, where the store's tree in front of its 768 regfile
+macros takes 626 ps at the slow corner by its model. The 64x64 current
+store's read data into the TZ engine (``cur_eng_data``) misses by 26 and
+14 ps. The fetcher's write port into the 64x64 current store has 8.1 ps. A
+layout of the whole block would pad such paths in hold repair. In the
+synthesized shell the reset synchronizer drives the shell's registers and
+the stores' resets without a buffer tree, so the release of the stores'
+reset misses by up to 3,982 ps, and with no clock tree in the shell the
+fetcher's writes miss hold by up to 173 ps. The whole top's hold figures at
+the block's inputs are not read here, because the constraint file counts
+port delays from the clock at the first register that it finds, which at
+the top is a store's clock pin with no tree in front of it.
 
 Timing as written
 -----------------
@@ -221,7 +362,14 @@ not end in a proof. The files and tools of each step are described in
 ``tools/README.rst``.
 
 The register unit, the CTU controller, the fetcher, the partition
-comparator, the eight stores and the shell are laid out whole. The four
+comparator, the eight stores and the shell are laid out whole. The flow has
+no layout view of the shell's black boxes, so the shell is laid out as its
+own logic, in which every net between that logic and a cluster or store is a
+port. These ports are budgeted by the same constraint file as every unit's
+ports. The nets that join boxes only (the window and current-block reads) or
+a box and a port of the block, and the boxes' clock, stay outside the
+layout. For the equivalence check the boxes are put back into the routed
+netlist, and they are compared at their pins. The four
 clusters (0.47 to 1.9 million cells, far past the 40,000 cells that the
 requirements let a layout take whole) are laid out as their parts, the TZ
 engine, the interpolation unit and the refinement cost unit of each size,
@@ -255,7 +403,7 @@ Unit         Cells    Area    Util  WC setup  WC hold  BC setup  BC hold  Hold  
 ===========  =======  ======  ====  ========  =======  ========  =======  =======  ====  =======  ===========  =====  ====  ====  =======
 regs           9,910   1,364    43     315.1     52.9     579.3     37.3        2     0    9,354  Proved         2.8   0.4  116   051a3fd
 ctu_ctrl      10,140   1,356    44     732.2     47.3     784.6     31.9        1     0    9,816  Proved         3.3   0.4  139   051a3fd
-fetch         40,395   5,339    44     173.6     61.1    1168.5     32.5        -     0   39,428  Not proved    26.7   2.2  -     Release
+fetch         37,961   5,159    42     212.1     34.9    1168.2     28.0        1     0   36,988  Proved         7.2   1.0  171   6c7879d
 partition     33,106   6,679    42     443.3     31.8     779.9     28.5        0     0   31,905  Proved         5.1   0.7  288   051a3fd
 cur_store8     9,974   7,292    42     955.0     27.9    1185.2     18.9       94     0    5,978  Proved         2.9   0.5  204   051a3fd
 cur_store16   10,287   7,357    42     938.9     34.0    1176.8     15.6       98     0    6,469  Proved         3.2   0.5  174   051a3fd
@@ -265,15 +413,15 @@ win_store8   104,578  61,412    42     858.7     47.2    1124.5     21.4       2
 win_store16   99,774  48,777    42    1010.9     36.3    1200.5     20.4       16     0   72,065  Proved        15.3   2.5  357   051a3fd
 win_store32  249,400  97,982    43     695.1     44.1    1028.5     27.8      559     0  191,462  Proved        31.1   4.0  626   051a3fd
 win_store64  270,824  104616    43     561.8     27.5     959.1     24.1    6,816     0  266,650  Proved        33.7   5.2  750   051a3fd
-shell              -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
-tz8          112,857  13,929    52     387.5     29.0     690.5     17.6   26,487     0  115,736  Proved         7.1   2.2  -     Release
-tz16         193,118  23,655    55     277.1     52.6     601.1     23.5   49,965     0  198,034  Proved        11.4   2.9  -     Release
-interp8      195,543  26,437    46     390.1     64.6     793.5     25.5   23,189     0  207,442  Proved        11.7   2.8  -     Earlier
-tz32         335,004  41,156    59     142.8     44.5     559.9     17.3  100,596     0  345,285  Proved        15.7   4.3  -     Release
-fme16              -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
+shell              -       -     -         -        -         -        -      284   364        -  Not proved    71.1   1.6  -     82e3991
+tz8           88,101  11,719    44     361.7     39.9     748.2     21.4        0     0   90,979  Proved         9.3   2.2  274   051a3fd
+tz16         143,993  19,001    44     474.3     36.5     679.0     24.3       15     0  148,909  Proved        16.4   3.0  312   051a3fd
+interp8      170,702  24,115    42     420.6     28.7     770.6     20.0      199     0  181,519  Proved        13.5   3.1  290   6c7879d
+tz32         233,034  31,003    44     438.4     36.2     699.9     23.0       34     0  243,315  Proved        34.3   4.4  333   051a3fd
+fme16        259,792  34,326    42     452.4     31.9     953.4     28.5    2,359     0  288,103  Proved        12.8   4.3  481   6c7879d
 fme8               -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
 interp16           -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
-tz64               -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
+tz64         422,972  55,142    45     377.5     39.3     649.1     23.8      231     0  443,531  Proved        73.6   6.6  421   051a3fd
 fme32              -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
 interp32           -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
 interp64           -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
@@ -281,15 +429,79 @@ fme64              -       -     -         -        -         -        -        
 ===========  =======  ======  ====  ========  =======  ========  =======  =======  ====  =======  ===========  =====  ====  ====  =======
 
 Every unit that routed has positive setup and hold slack at both corners,
-so no RTL path was changed for timing. Hold repair is a large share of the
-parts' cells. It added 26,487 buffers to the 8x8 TZ engine (73,285 cells
-from synthesis), 49,965 to the 16x16 one (117,544) and 100,596 to the 32x32
-one (189,970). On the earlier RTL it added 23,189 to the 8x8 interpolation
-unit (153,068).
+so no RTL path was changed for timing. Under the release constraints, hold
+repair padded nearly every input bit of the parts and made up a large share
+of their cells. With the port delays counted from a register's clock it adds
+almost nothing. The table gives the hold buffers of each TZ engine under the
+constraints above, and under the release constraints for those laid out on
+the release, measured by ``make pnr-UNIT``.
+
+=====  ==========================  ===========  ============  =======
+Part   Port delays counted from    Cells from   Hold buffers  RTL
+                                   synthesis
+=====  ==========================  ===========  ============  =======
+tz8    The ideal clock (release)        73,285        26,487  Release
+tz8    The clock at one register        73,643             0  051a3fd
+tz16   The ideal clock (release)       117,544        49,965  Release
+tz16   The clock at one register       117,647            15  051a3fd
+tz32   The ideal clock (release)       189,970       100,596  Release
+tz32   The clock at one register       190,217            34  051a3fd
+tz64   The clock at one register       338,012           231  051a3fd
+=====  ==========================  ===========  ============  =======
+
+The 8x8 interpolation unit took 23,189 hold buffers (153,068 cells from
+synthesis) under the release constraints, on the earlier RTL, and 199
+(153,503) under the constraints above, on the RTL of commit ``6c7879d``.
+
+Hold repair still runs on every part and found no violation in these. The
+buffers that it adds pad endpoints whose hold slack is positive but below
+the router's margin for coupling and variation (6.1 ps at worst, in the
+64x64 TZ engine). In the TZ engines most of them pad short paths between
+registers, such as the shift of the SAD unit's line (``u_sad.line_q``) and
+the 64x64 engine's SAD trees. A few pad inputs, ``rst_n`` in the 16x16
+engine and bits of ``cur_eng_data`` in the 64x64 one. In the 8x8
+interpolation unit all but one pad the flops of its block buffer
+(``g_raw``), which take ``eng_fme_block_rows`` from the part's inputs
+through a write multiplexer alone. The tree column gives the latest arrival
+of the clock at a register at the slow corner, and the earliest is 35 to
+48 ps before it in the TZ engines and the interpolation unit.
+
+The 16x16 refinement cost part is laid out at full size, with its seven
+lanes. Its hold repair found real violations, at 2 endpoints after clock
+tree synthesis and at 53 after global routing (by up to 17.9 ps), and added
+2,359 buffers (233,405 cells from synthesis). Of these, 1,836 end at the
+first stage of the lanes (``sad_abs_s1`` and ``diff_s1``), which the current
+rows reach from four regfile macros through one subtraction. The tree
+reaches the clock pins of those macros at 178 ps at the slow corner, and
+the lanes' registers at up to 481 ps. The tightest hold path into the
+endpoint that had failed by most starts at one of those macros.
+
+The final report of the 64x64 TZ engine stopped when the build disk filled,
+after routing. The report, the GDS merge and the check were run again from
+its routed layout by the flow's own steps, the routed netlist came out the
+same, and its time includes both runs.
 
 On the earlier RTL the register unit was also proved by the stricter check,
-for every power-up of its registers without reset. The fetcher's time
-includes its equivalence check up to the end of its budget.
+for every power-up of its registers without reset.
+
+The fetcher's row was measured by ``make pnr-fetch PNR_JOBS=2 EQ_WALL_S=600``
+with two threads, and its tree is the latest clock arrival at a register in
+the skew report of clock tree synthesis. Its routed netlist is proved with the
+RTL's unknown values taken as any value that serves, as the marker ``x:any``
+of its row in ``syn/units.txt`` asks. The write unit holds the left and right
+edge samples of each bank in RAM wrappers of 25 words (``u_left_edge`` and
+``u_right_edge`` of ``alt_me_fetch_write``), whose five-bit read address can
+pass the end of the array, and the RTL reads an unknown value there. The
+stricter check, in which the netlist must agree with the RTL whatever that
+value is, found no relation between the registers of the two designs and gave
+no answer four times. On the earlier RTL it was stopped by hand after 12
+minutes on one thread and after 18 minutes on four. On the release RTL it ran
+out of a budget of 24 minutes on four threads (``EQ_WALL_S=1440``), with
+2,080 registers of the RTL still unknown after the reset, and on the RTL of
+commit ``051a3fd`` out of a budget of 10 minutes on two threads. With the
+unknowns taken as any value, the check ended in a proof after 52 s. The
+equivalence check itself proved this netlist and the whole coder's (see the
+coder's Layout section), so no open tool stands in for it.
 
 The register unit, the CTU controller, the partition comparator and the
 stores were laid out with two threads. With the release constraint file
@@ -342,19 +554,21 @@ the partition comparator and every store routed with no violation at a halo
 of 6 um. The floorplan of the test top that routed clean at 6 um was not
 kept, so whether its pins lay off the metal 5 tracks is not known.
 
-The unit below did not close and is not tried again:
-
-* fetch: the layout closed on the release RTL, with no DRC violation and
-  positive slack at both corners, but the equivalence check gave no answer.
-  On the earlier RTL it was stopped by hand after 12 minutes on one thread
-  and after 18 minutes on four. On the release RTL it ran on four threads
-  with the synthesis stages as hints and a wall budget of 24 minutes
-  (``EQ_WALL_S=1440``), and ended without an answer when the budget ran out.
-  It had found no relation between the registers of the two designs, and
-  2,080 registers of the RTL were still unknown after the reset. The
-  reference also holds unknown values where a read of a 25-word array in a
-  RAM wrapper (``alt_ram_1r1w``) can pass the array's end. The fetcher's
-  routed netlist is not proved.
+The shell was laid out on the RTL of commit ``82e3991`` by ``make pnr-shell``
+with two threads. Its logic has 77,043 cells from synthesis, the partition
+comparator's eight regfile macros among them, and 638 box outputs and 846
+box inputs are its ports besides the block's own. The router ended with 364 DRC
+violations, every one within 1 um of a regfile macro (181 metal spacing, 85
+shorts, 55 end-of-line keep-outs, 42 end-of-line spacings and one cut
+spacing), as in the partition comparator laid out alone. The final report
+keeps no parasitics of a layout with shorts, so the shell has no slack
+figures and the check did not run. The equivalence check, with the boxes
+compared at their 49,520 pins, ended without an answer when its budget of
+60 minutes ran out. The shell holds the fetcher, whose routed netlist alone
+was proved only with its row marked ``x:any``. The shell's row is not marked
+so, and its check was not run that way. A second run on the RTL of commit ``6c7879d``
+gave the same routed netlist, reference and box file, byte for byte, and the
+same 364 violations, so its equivalence check was stopped.
 
 The first run of the 32x32 TZ engine stopped at pin placement, because its
 13,716 ports need more positions than every second track of the die edge
@@ -366,9 +580,9 @@ pockets of rows between its staggered macros (2.8 by 1.1 um and 1.6 by
 1.1 um) that no metal 5 strap reached. The layout config therefore keeps the
 rows of that unit 4 um from its macros, and the row gives the second run.
 
-The shell, the refinement cost parts from 16x16 on and the 64x64
-interpolation unit hold the same regfile macros. They, and the larger
-parts without macros, were not run in the time given to the layout runs.
+The refinement cost parts from 16x16 on and the 64x64 interpolation unit
+hold the same regfile macros. They, and the larger parts without macros,
+were not run in the time given to the layout runs.
 The 64x64 TZ engine, whose 32x32 counterpart took 16 minutes, did not fit in
 that time either. No interpolation or refinement cost part was laid out on
 the release RTL.
@@ -560,8 +774,9 @@ they stay on the RTL instances of a unit built with parameters.
 on the RTL alone. For a cluster too large to build whole, ``dv/netlist/parts.txt``
 lists its TZ engine, interpolation unit and cost unit in the format of the unit
 table, for ``make synth`` and ``make netlist-check`` with
-``SYNTH_UNIT_TABLE="syn/units.txt dv/netlist/parts.txt"``. No part has been run
-so far.
+``SYNTH_UNIT_TABLE="syn/units.txt dv/netlist/parts.txt"``. A part stands in
+for its own module in the one cluster of its size, and the rest of that cluster
+keeps its RTL. The 64x64 cluster has been run this way.
 
 The top-level test is ``netlist_exact_pan10_all``, which is
 ``top_exact_pan10_sad`` (four CTUs of a 10-bit pan) with all four PU sizes
@@ -654,6 +869,9 @@ win_store64   pass    pass    34 s, 1,401 MB     19 s, 310 MB       5 s, 750 MB
 cluster8      pass    pass    100 s, 3,625 MB    27 s, 1,383 MB     6 s, 1,053 MB
 cluster16     pass    pass    91 s, 3,844 MB     42 s, 1,672 MB     10 s, 1,086 MB
 cluster32     pass    pass    272 s, 6,680 MB    235 s, 4,061 MB    34 s, 1,675 MB
+tz_engine64   pass    pass    125 s, 3,247 MB    21 s, 1,038 MB     13 s, 1,022 MB
+interp64      pass    pass    191 s, 4,850 MB    32 s, 2,538 MB     12 s, 1,366 MB
+fme_cost64    pass    pass    317 s, 6,339 MB    53 s, 3,906 MB     19 s, 1,452 MB
 cabac_rtl     pass    pass    10 s, 185 MB       11 s, 28 MB        0.4 s, 126 MB
 cabac         pass    pass    22 s, 1,265 MB     15 s, 19 MB        0.7 s, 265 MB
 ============  ======  ======  =================  =================  =================
@@ -661,9 +879,24 @@ cabac         pass    pass    22 s, 1,265 MB     15 s, 19 MB        0.7 s, 265 M
 The coder's rows were run on the release RTL with the model built by four
 jobs, from the whole coder's netlist (``make synth-cabac``, 98 s and 1.3 GB).
 
+The three parts of the 64x64 cluster were run on the RTL of commit
+``d89a617``, one at a time, by ``make netlist-check NETLIST_UNITS=UNIT`` with
+``SYNTH_UNIT_TABLE="syn/units.txt dv/netlist/parts.txt"`` and the model built
+by two jobs, while other jobs shared the build machine. Each was synthesized
+by ``make synth-UNIT`` with the same table.
+
+=============  =========  =========  ==========  =========
+Part           Cells      Registers  Synthesis   Peak (GB)
+                                     (s)
+=============  =========  =========  ==========  =========
+tz_engine64      338,012     50,094         205        1.9
+interp64         692,379    154,984         277        3.9
+fme_cost64       863,605    128,324         410        4.9
+=============  =========  =========  ==========  =========
+
 Every netlist that was run passes the top-level test bit-exactly and the reset
-check. The coder's units were not run alone. The 64x64 cluster was not
-synthesized for this check, so its netlist has not been simulated.
+check. The coder's units were not run alone. The 64x64 cluster was run as
+its three parts, and its whole netlist has not been simulated.
 
 A copy of the register unit's netlist with two faults put in by hand (bit 0 of
 ``ctu_x`` inverted at the unit's descriptor output, and the reset pin of the
@@ -700,9 +933,12 @@ Step                                 Reason
 Flat synthesis of ``alt_me_top``     Runs out of the build machine's memory, as above.
 Layout of the units and parts        Not reached in the time given to the layout runs.
 listed as not run above
-Timing between units                 No timing model of a laid-out unit is read at a higher
-                                     level, so the paths between units are bounded by the
-                                     port budgets alone.
+Timing of the clusters but the       No cluster part but the 64x64 TZ engine had a layout
+64x64 TZ engine, and of the 64x64    when this was run (see Unit boundaries). Paths to and
+window store                         from them are timed only against the port budgets, in
+                                     each unit's own layout.
+Slack of the shell's layout          The router left DRC violations, so the layout has no
+                                     parasitics (see Layout).
 Hold timing of the units not laid    Synthesis times setup only, and hold is signed off in
 out                                  layout.
 Other top-level tests on the         Each netlist of the motion-estimation block ran
@@ -710,9 +946,9 @@ netlists                             ``netlist_exact_pan10_all`` and ``top_exact
                                      only, and the coder's netlist ``cabac_random_i`` only.
 Netlist simulation with delays       The synthesized netlists run without delays, and no
                                      routed netlist was simulated.
-Netlist simulation of the 64x64      The synthesis of the cluster (12.6 GB) or of its parts
-cluster                              waited for other heavy jobs on the build machine and was
-                                     not run, so neither was its netlist simulation.
+Netlist simulation of the whole      Its three parts were run one at a time in its place. The
+64x64 cluster                        part models took up to 6,339 MB to build, and the whole
+                                     cluster has about as many cells as the three together.
 ===================================  ========================================================
 
 Refinement area
@@ -805,6 +1041,15 @@ Worst case, continuing CTUs                2,064               2,064
 Average on the test clips, cycles per CTU  2,326               2,358               1,975
 =========================================  ==================  ==================  ===========
 
+For layout alone, the cost unit's parameter ``Lanes`` (7 by default) can be
+lowered, which keeps that many whole lanes beside the full rate terms,
+position select and current rows. With ``Lanes=1`` the 64x64 part has 148,920
+cells and the 32x32 part 86,040, and their latest paths are those of the full
+parts (``make synth-UNIT SYNTH_UNIT_TABLE=TABLE`` on the RTL of commit
+``d89a617``). A reduced unit gives the cluster's results only behind an
+interpolation unit that repeats each pass (see the design specification,
+Throughput), so the clusters keep the default.
+
 CABAC coder
 -----------
 
@@ -871,7 +1116,7 @@ each constraint file, on the RTL of commit ``34baba1``).
 Port delays counted from                                  Hold buffers  Tree at WC
 ========================================================  ============  ===========
 The clock at one register (``syn/alt_cabac.sdc``)                    0  70 ps
-The ideal clock (release ``syn/alt_me.sdc``)                        5  70 ps
+The ideal clock (release ``syn/alt_me.sdc``)                         5  70 ps
 A virtual clock with a source latency of 150 ps                     71  150 ps
 ========================================================  ============  ===========
 
@@ -971,8 +1216,9 @@ cabac             -709.7  ``rec_data`` to the item    As the third row, in place
 ============  ==========  ==========================  ==========================================
 
 The paths between the units are timed in place by the whole coder's
-synthesis only. Each unit's layout bounds them by the port budgets, as in the
-motion-estimation block.
+synthesis and layout. Each unit's own layout holds them to the port budgets
+only, and ``make timing-top`` times them from the units' layouts (see Unit
+boundaries).
 
 Layout
 ~~~~~~
@@ -995,12 +1241,12 @@ cabac_context   22,220  2,923    44     590.7     40.1     711.2     33.3       
 cabac_residual  32,282  4,292    42     496.6     42.6   1,067.7     27.3        1    0  31,380  Proved         4.3   0.9  167-170
 cabac_syntax    37,057  5,000    43     398.6     41.0     765.3     29.1        0    0  35,794  Proved         3.2   1.1  179-182
 cabac_estimate  79,592  9,903    42     347.0     31.4     746.4     24.8        0    0  81,400  Proved         9.3   4.5  225-229
-cabac_shell          -      -     -         -        -         -        -        -    -       -  Not run          -     -  -
+cabac_shell      8,206  1,122    43     663.9     29.7     747.6     29.8        1    0   7,744  Proved         3.4   0.4  85-104
 ==============  ======  =====  ====  ========  =======  ========  =======  =======  ===  ======  ===========  =====  ====  =======
 
-Every unit routed every net with no router DRC violation, has positive setup
-and hold slack at both corners, and its routed netlist was proved equal to
-its RTL. Hold repair added at most one buffer to a unit, although the trees
+Every unit and the shell routed every net with no router DRC violation, has
+positive setup and hold slack at both corners, and its routed netlist was
+proved equal to its RTL. Hold repair added at most one buffer to a unit, although the trees
 reach 229 ps, because the port delays follow the tree. The estimator took
 the longest equivalence check, 197 s and 4.5 GB.
 
@@ -1010,25 +1256,49 @@ at the slow corner. The two-bin range update has 103.1 ps from its input at
 the 625 ps budget to ``range_q``, and every path that starts at ``range_q``
 has at least 403 ps.
 
-The shell was not laid out. The layout flow stops when it reads the shell's
-netlist, because the units that it holds as black boxes have no layout view.
+The shell is laid out as its own logic, with the nets to its eight units as
+ports, and proved with the units as black boxes compared at their pins. Its
+row was measured by ``make pnr-cabac_shell`` on the RTL of commit
+``6c7879d``, whose shell module is that of ``ab8f28f``, with two threads. The
+same run on ``051a3fd`` gave the same routed netlist and parasitics, byte for
+byte. Of its 8,206 cells, 7,185 come from synthesis, and 103 box outputs and
+97 box inputs are its ports besides the block's own.
 
-The whole coder was also laid out once by ``make pnr-cabac EQ_WALL_S=1800``,
-on the same RTL. It holds the shell's logic and times the paths between the
-units after layout. It routed every net with no router DRC violation and has
-positive slack at both corners, but its equivalence check ended without an
-answer when its budget of 30 minutes ran out, so its routed netlist is not
-proved.
+The whole coder is laid out by ``make pnr-cabac``, which ``make pnr`` runs in
+place of the unit rows. It holds the shell's logic and times the paths between
+the units after layout. Measured by ``make pnr-cabac PNR_JOBS=2 SIM_JOBS=2``
+with two threads, on the RTL of commit ``6c7879d``, it routed every net with
+no router DRC violation, has positive slack at both corners, and its routed
+netlist was proved equal to its RTL. Tree is the latest clock arrival at a
+register in the skew report of clock tree synthesis.
 
 =====  =======  ======  ====  ========  =======  ========  =======  =======  ===  =======  ===========  =====  ====  =======
 Unit   Cells    Area    Util  WC setup  WC hold  BC setup  BC hold  Hold     DRC  Routed   Equivalence  Time   Peak  Tree
                 (um2)   (%)   (ps)      (ps)     (ps)      (ps)     buffers       nets                  (min)  (GB)  (ps)
 =====  =======  ======  ====  ========  =======  ========  =======  =======  ===  =======  ===========  =====  ====  =======
-cabac  182,851  23,846    42     172.2     27.0     561.0     22.2       65    0  181,917  Not proved    39.7   6.1  312-323
+cabac  182,104  23,826    42     212.0     32.7     579.8     24.0      560    0  181,176  Proved        21.0   6.1  309
 =====  =======  ======  ====  ========  =======  ========  =======  =======  ===  =======  ===========  =====  ====  =======
 
-Synthesis took 1.4 minutes, layout 7.9 and the check 0.2, and the rest of
-the time is the equivalence check.
+Synthesis took 2.0 minutes, layout 11.6, the check 0.3 and the equivalence
+check 7.2.
+
+The whole coder's equivalence check runs without its guard against pulses on
+clocks and resets, as the marker ``pulses:timed`` of its row in
+``syn/units.txt`` asks. With the guard, the check finds no register of the
+RTL to pair with the netlist's register of the reset synchronizer
+(``u_reset_sync.rst_sync_n``) and gives no answer. A layout of the RTL of
+commit ``ab8f28f`` by ``make pnr-cabac EQ_WALL_S=1800`` ran out of that
+budget on four threads, and its job, run again with the RTL's unknown values
+taken as any value, ran out of 30 minutes on three threads. Both reports give
+the synchronizer's register among their hints, as a hazard on a reset without
+a partner in the RTL. The same job without the guard proved that routed
+netlist in 590 s on two threads. The shell's synthesized netlist, checked by
+``make eq-cabac_shell`` in place of a layout, stopped at once on the same
+register with the guard and was proved in 9 s without it. The units, which
+hold no synchronizer, are proved with the guard. Without it,
+glitches that the netlist adds on the clock and the resets are not looked for,
+and the release of each reset is signed off by the recovery and removal checks
+of the layout.
 
 Not run
 ~~~~~~~
@@ -1036,10 +1306,6 @@ Not run
 ===================================  ========================================================
 Step                                 Reason
 ===================================  ========================================================
-Layout of the shell                  Its units are black boxes without a layout view, as
-                                     above.
-Equivalence of the whole coder's     No answer within 30 minutes. Every unit's routed
-routed netlist                       netlist is proved.
 Netlist simulation of the coder's    Only the whole coder's netlist has run the top-level
 units                                test and the reset check (see Netlist simulation).
 Area by submodule                    ``make area`` was not run on the coder's units.
