@@ -397,36 +397,36 @@ a commit was run on that commit under the constraints above. Hold buffers are
 those that clock tree synthesis and global routing inserted, and tree is the
 insertion delay of the clock tree at the slow corner.
 
-===========  =======  ======  ====  ========  =======  ========  =======  =======  ====  =======  ===========  =====  ====  ====  =======
-Unit         Cells    Area    Util  WC setup  WC hold  BC setup  BC hold  Hold     DRC   Routed   Equivalence  Time   Peak  Tree  RTL
-                      (um2)   (%)   (ps)      (ps)     (ps)      (ps)     buffers        nets                  (min)  (GB)  (ps)
-===========  =======  ======  ====  ========  =======  ========  =======  =======  ====  =======  ===========  =====  ====  ====  =======
-regs           9,910   1,364    43     315.1     52.9     579.3     37.3        2     0    9,354  Proved         2.8   0.4  116   051a3fd
-ctu_ctrl      10,140   1,356    44     732.2     47.3     784.6     31.9        1     0    9,816  Proved         3.3   0.4  139   051a3fd
-fetch         37,961   5,159    42     212.1     34.9    1168.2     28.0        1     0   36,988  Proved         7.2   1.0  171   6c7879d
-partition     33,106   6,679    42     443.3     31.8     779.9     28.5        0     0   31,905  Proved         5.1   0.7  288   051a3fd
-cur_store8     9,974   7,292    42     955.0     27.9    1185.2     18.9       94     0    5,978  Proved         2.9   0.5  204   051a3fd
-cur_store16   10,287   7,357    42     938.9     34.0    1176.8     15.6       98     0    6,469  Proved         3.2   0.5  174   051a3fd
-cur_store32   12,356   7,521    42     868.5     27.5    1153.3     14.6       20     0    7,424  Proved         3.6   0.5  203   051a3fd
-cur_store64   32,239  15,133    43     776.8     36.1    1079.0     21.3      169     0   21,601  Proved         4.6   0.9  371   051a3fd
-win_store8   104,578  61,412    42     858.7     47.2    1124.5     21.4       20     0   68,932  Proved        19.2   2.7  389   051a3fd
-win_store16   99,774  48,777    42    1010.9     36.3    1200.5     20.4       16     0   72,065  Proved        15.3   2.5  357   051a3fd
-win_store32  249,400  97,982    43     695.1     44.1    1028.5     27.8      559     0  191,462  Proved        31.1   4.0  626   051a3fd
-win_store64  270,824  104616    43     561.8     27.5     959.1     24.1    6,816     0  266,650  Proved        33.7   5.2  750   051a3fd
-shell              -       -     -         -        -         -        -      284   364        -  Not proved    71.1   1.6  -     82e3991
-tz8           88,101  11,719    44     361.7     39.9     748.2     21.4        0     0   90,979  Proved         9.3   2.2  274   051a3fd
-tz16         143,993  19,001    44     474.3     36.5     679.0     24.3       15     0  148,909  Proved        16.4   3.0  312   051a3fd
-interp8      170,702  24,115    42     420.6     28.7     770.6     20.0      199     0  181,519  Proved        13.5   3.1  290   6c7879d
-tz32         233,034  31,003    44     438.4     36.2     699.9     23.0       34     0  243,315  Proved        34.3   4.4  333   051a3fd
-fme16        259,792  34,326    42     452.4     31.9     953.4     28.5    2,359     0  288,103  Proved        12.8   4.3  481   6c7879d
-fme8               -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
-interp16           -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
-tz64         422,972  55,142    45     377.5     39.3     649.1     23.8      231     0  443,531  Proved        73.6   6.6  421   051a3fd
-fme32              -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
-interp32           -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
-interp64           -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
-fme64              -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
-===========  =======  ======  ====  ========  =======  ========  =======  =======  ====  =======  ===========  =====  ====  ====  =======
+===========  =======  =======  ====  ========  =======  ========  =======  =======  ===  =======  ===========  =====  ====  ====  =======
+Unit         Cells    Area     Util  WC setup  WC hold  BC setup  BC hold  Hold     DRC  Routed   Equivalence  Time   Peak  Tree  RTL
+                      (um2)    (%)   (ps)      (ps)     (ps)      (ps)     buffers       nets                  (min)  (GB)  (ps)
+===========  =======  =======  ====  ========  =======  ========  =======  =======  ===  =======  ===========  =====  ====  ====  =======
+regs           9,910    1,364    43     315.1     52.9     579.3     37.3        2    0    9,354  Proved         2.8   0.4   116  051a3fd
+ctu_ctrl      10,140    1,356    44     732.2     47.3     784.6     31.9        1    0    9,816  Proved         3.3   0.4   139  051a3fd
+fetch         37,961    5,159    42     212.1     34.9    1168.2     28.0        1    0   36,988  Proved         7.2   1.0   171  6c7879d
+partition     33,106    6,679    42     443.3     31.8     779.9     28.5        0    0   31,905  Proved         5.1   0.7   288  051a3fd
+cur_store8     9,974    7,292    42     955.0     27.9    1185.2     18.9       94    0    5,978  Proved         2.9   0.5   204  051a3fd
+cur_store16   10,287    7,357    42     938.9     34.0    1176.8     15.6       98    0    6,469  Proved         3.2   0.5   174  051a3fd
+cur_store32   12,356    7,521    42     868.5     27.5    1153.3     14.6       20    0    7,424  Proved         3.6   0.5   203  051a3fd
+cur_store64   32,239   15,133    43     776.8     36.1    1079.0     21.3      169    0   21,601  Proved         4.6   0.9   371  051a3fd
+win_store8   104,578   61,412    42     858.7     47.2    1124.5     21.4       20    0   68,932  Proved        19.2   2.7   389  051a3fd
+win_store16   99,774   48,777    42    1010.9     36.3    1200.5     20.4       16    0   72,065  Proved        15.3   2.5   357  051a3fd
+win_store32  249,400   97,982    43     695.1     44.1    1028.5     27.8      559    0  191,462  Proved        31.1   4.0   626  051a3fd
+win_store64  270,824  104,616    43     561.8     27.5     959.1     24.1    6,816    0  266,650  Proved        33.7   5.2   750  051a3fd
+shell              -        -     -         -        -         -        -      284  364        -  Not proved    71.1   1.6     -  82e3991
+tz8           88,101   11,719    44     361.7     39.9     748.2     21.4        0    0   90,979  Proved         9.3   2.2   274  051a3fd
+tz16         143,993   19,001    44     474.3     36.5     679.0     24.3       15    0  148,909  Proved        16.4   3.0   312  051a3fd
+interp8      170,702   24,115    42     420.6     28.7     770.6     20.0      199    0  181,519  Proved        13.5   3.1   290  6c7879d
+tz32         233,034   31,003    44     438.4     36.2     699.9     23.0       34    0  243,315  Proved        34.3   4.4   333  051a3fd
+fme16        259,792   34,326    42     452.4     31.9     953.4     28.5    2,359    0  288,103  Proved        12.8   4.3   481  6c7879d
+fme8               -        -     -         -        -         -        -        -    -        -  Not run          -     -     -  -
+interp16           -        -     -         -        -         -        -        -    -        -  Not run          -     -     -  -
+tz64         422,972   55,142    45     377.5     39.3     649.1     23.8      231    0  443,531  Proved        73.6   6.6   421  051a3fd
+fme32              -        -     -         -        -         -        -        -    -        -  Not run          -     -     -  -
+interp32           -        -     -         -        -         -        -        -    -        -  Not run          -     -     -  -
+interp64           -        -     -         -        -         -        -        -    -        -  Not run          -     -     -  -
+fme64              -        -     -         -        -         -        -        -    -        -  Not run          -     -     -  -
+===========  =======  =======  ====  ========  =======  ========  =======  =======  ===  =======  ===========  =====  ====  ====  =======
 
 Every unit that routed has positive setup and hold slack at both corners,
 so no RTL path was changed for timing. Under the release constraints, hold
