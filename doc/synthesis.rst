@@ -271,7 +271,7 @@ tz16         143,993  19,001    44     474.3     36.5     679.0     24.3       1
 interp8      170,702  24,115    42     420.6     28.7     770.6     20.0      199     0  181,519  Proved        13.5   3.1  290   6c7879d
 tz32         233,034  31,003    44     438.4     36.2     699.9     23.0       34     0  243,315  Proved        34.3   4.4  333   051a3fd
 fme16        259,792  34,326    42     452.4     31.9     953.4     28.5    2,359     0  288,103  Proved        12.8   4.3  481   6c7879d
-fme8               -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
+fme8         261,197  34,333    42     440.1     39.3    1003.6     26.6       28     0  289,932  Proved        12.6   4.5  355   6c7879d
 interp16           -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
 tz64         422,972  55,142    45     377.5     39.3     649.1     23.8      231     0  443,531  Proved        73.6   6.6  421   051a3fd
 fme32              -       -     -         -        -         -        -        -     -        -  Not run          -     -  -     -
@@ -316,7 +316,7 @@ interpolation unit all but one pad the flops of its block buffer
 (``g_raw``), which take ``eng_fme_block_rows`` from the part's inputs
 through a write multiplexer alone. The tree column gives the latest arrival
 of the clock at a register at the slow corner, and the earliest is 35 to
-48 ps before it in the TZ engines and the interpolation unit.
+48 ps before it in every part but the 16x16 refinement cost part.
 
 The 16x16 refinement cost part is laid out at full size, with its seven
 lanes. Its hold repair found real violations, at 2 endpoints after clock
@@ -326,7 +326,10 @@ first stage of the lanes (``sad_abs_s1`` and ``diff_s1``), which the current
 rows reach from four regfile macros through one subtraction. The tree
 reaches the clock pins of those macros at 178 ps at the slow corner, and
 the lanes' registers at up to 481 ps. The tightest hold path into the
-endpoint that had failed by most starts at one of those macros.
+endpoint that had failed by most starts at one of those macros. The 8x8
+part, also at full size, keeps its current rows in flops. Its repair found
+no violation and added 28 buffers (238,367 cells from synthesis), 26 of
+them at inputs.
 
 The final report of the 64x64 TZ engine stopped when the build disk filled,
 after routing. The report, the GDS merge and the check were run again from
