@@ -401,7 +401,7 @@ insertion delay of the clock tree at the slow corner.
 Unit         Cells    Area     Util  WC setup  WC hold  BC setup  BC hold  Hold     DRC  Routed   Equivalence  Time   Peak  Tree  RTL
                       (um2)    (%)   (ps)      (ps)     (ps)      (ps)     buffers       nets                  (min)  (GB)  (ps)
 ===========  =======  =======  ====  ========  =======  ========  =======  =======  ===  =======  ===========  =====  ====  ====  =======
-regs           9,910    1,364    43     315.1     52.9     579.3     37.3        2    0    9,354  Proved         2.8   0.4   116  051a3fd
+regs           9,908    1,360    43     283.9     55.8     572.2     40.3        0    0    9,352  Proved         2.4   0.4     -  6c7879d
 ctu_ctrl      10,140    1,356    44     732.2     47.3     784.6     31.9        1    0    9,816  Proved         3.3   0.4   139  051a3fd
 fetch         37,961    5,159    42     212.1     34.9    1168.2     28.0        1    0   36,988  Proved         7.2   1.0   171  6c7879d
 partition     33,106    6,679    42     443.3     31.8     779.9     28.5        0    0   31,905  Proved         5.1   0.7   288  051a3fd
@@ -413,13 +413,13 @@ win_store8   104,578   61,412    42     858.7     47.2    1124.5     21.4       
 win_store16   99,774   48,777    42    1010.9     36.3    1200.5     20.4       16    0   72,065  Proved        15.3   2.5   357  051a3fd
 win_store32  249,400   97,982    43     695.1     44.1    1028.5     27.8      559    0  191,462  Proved        31.1   4.0   626  051a3fd
 win_store64  270,824  104,616    43     561.8     27.5     959.1     24.1    6,816    0  266,650  Proved        33.7   5.2   750  051a3fd
-shell              -        -     -         -        -         -        -      284  364        -  Not proved    71.1   1.6     -  82e3991
+shell         89,290   14,376    42     165.7     32.8     552.0     28.9      284    0   85,589  Proved         6.9   1.4     -  6c7879d
 tz8           88,101   11,719    44     361.7     39.9     748.2     21.4        0    0   90,979  Proved         9.3   2.2   274  051a3fd
 tz16         143,993   19,001    44     474.3     36.5     679.0     24.3       15    0  148,909  Proved        16.4   3.0   312  051a3fd
 interp8      170,702   24,115    42     420.6     28.7     770.6     20.0      199    0  181,519  Proved        13.5   3.1   290  6c7879d
 tz32         233,034   31,003    44     438.4     36.2     699.9     23.0       34    0  243,315  Proved        34.3   4.4   333  051a3fd
 fme16        259,792   34,326    42     452.4     31.9     953.4     28.5    2,359    0  288,103  Proved        12.8   4.3   481  6c7879d
-fme8               -        -     -         -        -         -        -        -    -        -  Not run          -     -     -  -
+fme8         261,197   34,333    42     440.1     39.3    1003.6     26.6       28    0  289,932  Proved        12.6   4.5   355  6c7879d
 interp16           -        -     -         -        -         -        -        -    -        -  Not run          -     -     -  -
 tz64         422,972   55,142    45     377.5     39.3     649.1     23.8      231    0  443,531  Proved        73.6   6.6   421  051a3fd
 fme32              -        -     -         -        -         -        -        -    -        -  Not run          -     -     -  -
@@ -464,7 +464,7 @@ interpolation unit all but one pad the flops of its block buffer
 (``g_raw``), which take ``eng_fme_block_rows`` from the part's inputs
 through a write multiplexer alone. The tree column gives the latest arrival
 of the clock at a register at the slow corner, and the earliest is 35 to
-48 ps before it in the TZ engines and the interpolation unit.
+48 ps before it in every part but the 16x16 refinement cost part.
 
 The 16x16 refinement cost part is laid out at full size, with its seven
 lanes. Its hold repair found real violations, at 2 endpoints after clock
@@ -474,7 +474,10 @@ first stage of the lanes (``sad_abs_s1`` and ``diff_s1``), which the current
 rows reach from four regfile macros through one subtraction. The tree
 reaches the clock pins of those macros at 178 ps at the slow corner, and
 the lanes' registers at up to 481 ps. The tightest hold path into the
-endpoint that had failed by most starts at one of those macros.
+endpoint that had failed by most starts at one of those macros. The 8x8
+part, also at full size, keeps its current rows in flops. Its repair found
+no violation and added 28 buffers (238,367 cells from synthesis), 26 of
+them at inputs.
 
 The final report of the 64x64 TZ engine stopped when the build disk filled,
 after routing. The report, the GDS merge and the check were run again from
@@ -554,21 +557,19 @@ the partition comparator and every store routed with no violation at a halo
 of 6 um. The floorplan of the test top that routed clean at 6 um was not
 kept, so whether its pins lay off the metal 5 tracks is not known.
 
-The shell was laid out on the RTL of commit ``82e3991`` by ``make pnr-shell``
-with two threads. Its logic has 77,043 cells from synthesis, the partition
-comparator's eight regfile macros among them, and 638 box outputs and 846
-box inputs are its ports besides the block's own. The router ended with 364 DRC
-violations, every one within 1 um of a regfile macro (181 metal spacing, 85
-shorts, 55 end-of-line keep-outs, 42 end-of-line spacings and one cut
-spacing), as in the partition comparator laid out alone. The final report
-keeps no parasitics of a layout with shorts, so the shell has no slack
-figures and the check did not run. The equivalence check, with the boxes
-compared at their 49,520 pins, ended without an answer when its budget of
-60 minutes ran out. The shell holds the fetcher, whose routed netlist alone
-was proved only with its row marked ``x:any``. The shell's row is not marked
-so, and its check was not run that way. A second run on the RTL of commit ``6c7879d``
-gave the same routed netlist, reference and box file, byte for byte, and the
-same 364 violations, so its equivalence check was stopped.
+The shell is laid out as its own logic, with 638 box outputs and 846 box
+inputs as its ports besides the block's own. Its first two runs, on the RTL
+of commits ``82e3991`` and ``6c7879d`` before the regfile macros' via hook,
+ended with 364 router DRC violations, every one within 1 um of one of the
+partition comparator's eight regfile macros, as in the partition comparator
+laid out alone. Their equivalence check, with the boxes compared at their
+49,520 pins, ended without an answer after 60 minutes. The shell holds the
+fetcher, whose 25-word edge arrays give the RTL unknown values, so its row is
+now marked ``x:any`` as the fetcher's is. The row gives the third run, by
+``make pnr-shell PNR_JOBS=3 EQ_WALL_S=1800`` with the hook in the layout
+config, which routed with no violation and was proved in the 6.9 minutes of
+the row. The register unit's row is a second run on the same RTL, after its
+VERSION value changed.
 
 The first run of the 32x32 TZ engine stopped at pin placement, because its
 13,716 ports need more positions than every second track of the die edge
@@ -580,12 +581,9 @@ pockets of rows between its staggered macros (2.8 by 1.1 um and 1.6 by
 1.1 um) that no metal 5 strap reached. The layout config therefore keeps the
 rows of that unit 4 um from its macros, and the row gives the second run.
 
-The refinement cost parts from 16x16 on and the 64x64 interpolation unit
-hold the same regfile macros. They, and the larger parts without macros,
-were not run in the time given to the layout runs.
-The 64x64 TZ engine, whose 32x32 counterpart took 16 minutes, did not fit in
-that time either. No interpolation or refinement cost part was laid out on
-the release RTL.
+The interpolation units of 16x16, 32x32 and 64x64 and the refinement cost
+parts of 32x32 and 64x64 were not laid out in the time given to the layout
+runs.
 
 Area by submodule
 -----------------
