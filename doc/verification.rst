@@ -859,7 +859,9 @@ has not been run on the release.
 (``taskset -c 0,1``), whose load average was 5 to 10 during the run. The
 top-level build took 6 minutes (627 s of processor time) and the rest 3
 minutes, in which the two unit models were built and the 16 runs ran, the
-longest for 24 s. CI runs the target after ``make test``, whose clips it
+longest for 24 s. In a run of ``.ci/run`` on two cores of the same machine
+under a load average near 14, the target took 16.5 minutes, 785 s of them in
+the top-level build. CI runs the target after ``make test``, whose clips it
 uses. With the run-time code built at -O2, ``make coverage-all`` ran its 102
 runs in 20 minutes with four jobs on the same machine under a load average of
 20 to 27. The run with the new partition phases used one job on a machine
