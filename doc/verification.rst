@@ -819,24 +819,30 @@ top_cover_errors       a row of three CTUs at 10 bits and one at 8 bits, with an
 Figures
 ~~~~~~~
 
-The figures below were measured by ``make coverage`` on the release RTL with
-the partition testbench that holds headers back, with the exclusions of
-``dv/coverage/exclusions.txt`` applied to its data. Excluded points are left
-out of the counts.
+The figures below were measured by ``make coverage`` in the release 1.1 run
+of ``.ci/run``, with the exclusions of ``dv/coverage/exclusions.txt`` applied
+to its data. Excluded points are left out of the counts.
 
 ==================  ==================
 Figure              Measured
 ==================  ==================
-Lines of ``rtl/``   2,042 of 2,042
+Lines of ``rtl/``   2,044 of 2,044
                     (100.0%)
-Branches of         792 of 792
-``rtl/``            (100.0%)
+Branches of         794 of 796
+``rtl/``            (99.7%)
 Cover points        24 of 24
 Covergroup bins     234 of 234, 1
                     excluded
 ==================  ==================
 
-The last branch, the partition's header state waiting for its header push,
+The two branches missed are taken only by a reduced-lane build of the
+refinement cost unit, which the block never instantiates: the skip of a step
+outside the current lane group (``alt_me_fme_cost``) and the repeat of a pass
+(``alt_me_interp``). The unit tests fme_lanes1_n64 and fme_lanes3_n8 build
+such a unit, but the coverage run does not. The release 1.0 figures were
+2,042 of 2,042 lines and 792 of 792 branches.
+
+The partition's header state waiting for its header push,
 is reached by ``partition_16`` since its testbench holds result headers back.
 It adds two phases to the partition unit testbenches: long result stalls of
 100 to 400 cycles with short bursts between them, so that the stream stops
