@@ -422,10 +422,10 @@ fme16        259,792   34,326    42     452.4     31.9     953.4     28.5    2,3
 fme8         261,197   34,333    42     440.1     39.3    1003.6     26.6       28    0  289,932  Proved        12.6   4.5   355  6c7879d
 interp16           -        -     -         -        -         -        -        -    -        -  Not run          -     -     -  -
 tz64         422,972   55,142    45     377.5     39.3     649.1     23.8      231    0  443,531  Proved        73.6   6.6   421  051a3fd
-fme32              -        -     -         -        -         -        -        -    -        -  Not run          -     -     -  -
+fme32         98,751   13,950    42     434.0     32.3     971.6     26.8      139    0  107,909  Proved         9.0   1.7     -  6c7879d
 interp32           -        -     -         -        -         -        -        -    -        -  Not run          -     -     -  -
 interp64           -        -     -         -        -         -        -        -    -        -  Not run          -     -     -  -
-fme64              -        -     -         -        -         -        -        -    -        -  Not run          -     -     -  -
+fme64        175,298   25,175    43     436.5     10.7     973.0     21.9    2,228    0  193,864  Proved        12.5   2.9     -  6c7879d
 ===========  =======  =======  ====  ========  =======  ========  =======  =======  ===  =======  ===========  =====  ====  ====  =======
 
 Every unit that routed has positive setup and hold slack at both corners,
@@ -581,9 +581,16 @@ pockets of rows between its staggered macros (2.8 by 1.1 um and 1.6 by
 1.1 um) that no metal 5 strap reached. The layout config therefore keeps the
 rows of that unit 4 um from its macros, and the row gives the second run.
 
-The interpolation units of 16x16, 32x32 and 64x64 and the refinement cost
-parts of 32x32 and 64x64 were not laid out in the time given to the layout
-runs.
+The refinement cost parts of 32x32 and 64x64 are laid out at a reduced
+size, with one lane (``Lanes=1`` in their rows of ``syn/units.txt``) instead
+of seven, which takes them from 444,000 and 858,000 cells in synthesis to
+86,000 and 149,000. A lane, its adder tree, the rate terms, the select and
+the current rows keep their full width. The latest paths in synthesis are of
+the same kinds as in the full parts, and the multiplexer over the seven steps
+that the reduced build puts in front of its lane had 479 ps of slack in the
+32x32 build. Their rows were measured by ``make pnr-fme32 PNR_JOBS=4`` and
+``make pnr-fme64 PNR_JOBS=4``. The interpolation units of 16x16, 32x32 and
+64x64 were not laid out in the time given to the layout runs.
 
 Area by submodule
 -----------------
