@@ -604,7 +604,10 @@ at 8x8, 606,000 against 618,000 at 16x16, 1,282,000 against 1,283,000 at
 32x32 and 1,972,000 against 1,923,000 at 64x64), and the registers by at
 most 2.6%. Figures are in thousands. They were measured before the change
 to the intermediate buffer described under Refinement area below, which took
-the interpolation units of 16x16 and larger down by 47,000 to 305,000 cells.
+the interpolation units of 16x16 and larger down by 47,000 to 305,000 cells. The rows of
+the 32x32 and 64x64 refinement cost parts in ``syn/units.txt`` now name one
+lane for their reduced layouts, so ``make area`` builds those two at one lane,
+while the figures below have all seven.
 
 TZ engine, with its 16 SAD trees, the SAD datapath that holds the current
 rows and the accumulators, the candidate issue, the search control with its
