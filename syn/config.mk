@@ -52,3 +52,9 @@ export PRE_CTS_TCL = $(LAYOUT_DIR)/time_resets.tcl
 ifneq ($(filter tz32 tz64,$(notdir $(WORK_HOME))),)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
+
+# The 16x16 interpolation unit met hold at every endpoint after global routing and missed it by
+# 0.8 ps at the fast corner after detailed routing, so its hold repair aims 15 ps above zero.
+ifneq ($(filter interp16,$(notdir $(WORK_HOME))),)
+export HOLD_SLACK_MARGIN = 15
+endif
