@@ -420,7 +420,7 @@ interp8      170,702   24,115    42     420.6     28.7     770.6     20.0      1
 tz32         233,034   31,003    44     438.4     36.2     699.9     23.0       34    0  243,315  Proved        34.3   4.4   333  051a3fd
 fme16        259,792   34,326    42     452.4     31.9     953.4     28.5    2,359    0  288,103  Proved        12.8   4.3   481  6c7879d
 fme8         261,197   34,333    42     440.1     39.3    1003.6     26.6       28    0  289,932  Proved        12.6   4.5   355  6c7879d
-interp16           -        -     -         -        -         -        -        -    -        -  Not run          -     -     -  -
+interp16     195,192   30,575    42     435.6     37.9     782.9     14.5      452    0  208,441  Proved         8.8   3.8     -  6c7879d
 tz64         422,972   55,142    45     377.5     39.3     649.1     23.8      231    0  443,531  Proved        73.6   6.6   421  051a3fd
 fme32         98,751   13,950    42     434.0     32.3     971.6     26.8      139    0  107,909  Proved         9.0   1.7     -  6c7879d
 interp32           -        -     -         -        -         -        -        -    -        -  Not run          -     -     -  -
@@ -589,8 +589,16 @@ the current rows keep their full width. The latest paths in synthesis are of
 the same kinds as in the full parts, and the multiplexer over the seven steps
 that the reduced build puts in front of its lane had 479 ps of slack in the
 32x32 build. Their rows were measured by ``make pnr-fme32 PNR_JOBS=4`` and
-``make pnr-fme64 PNR_JOBS=4``. The interpolation units of 16x16, 32x32 and
-64x64 were not laid out in the time given to the layout runs.
+``make pnr-fme64 PNR_JOBS=4``.
+
+The first layout of the 16x16 interpolation unit (``make pnr-interp16
+PNR_JOBS=4``) found no hold violation after global routing, but after
+detailed routing it missed hold by 0.8 ps at the fast corner, and its check
+failed. The layout config therefore repairs the hold of that unit with a
+margin of 15 ps (``HOLD_SLACK_MARGIN``), and the row gives the second run
+(``make pnr-interp16 PNR_JOBS=6``), which added 452 hold buffers against 8.
+The interpolation units of 32x32 and 64x64 were not laid out in the time
+given to the layout runs.
 
 Area by submodule
 -----------------
