@@ -89,7 +89,6 @@ module alt_me_fme_cost
   logic pass_valid_s1;
   pass_tag_t pass_tag_s1;
   logic [FracSteps-1:0] pass_steps_s1;
-  logic pass_complete_s1;
   logic [Phases-1:0][Lanes-1:0][DistBits-1:0] pass_dist_s1;
   logic [Phases-1:0][FracSteps-1:0][RateWidth-1:0] pass_rate_in;
   logic [Phases-1:0][FracSteps-1:0][RateWidth-1:0] pass_rate_s1;
@@ -225,7 +224,6 @@ module alt_me_fme_cost
         for (int step = 0; step < FracSteps; step++) begin
           pass_steps_s1[step] <= 32'(pass_group_q) == step / Lanes;
         end
-        pass_complete_s1 <= pass_group_q == GroupWidth'(Groups - 1);
       end
     end
 
@@ -248,7 +246,6 @@ module alt_me_fme_cost
   end else begin : g_whole
     assign lane_pred = interp_cost_pred;
     assign pass_steps_s1 = '1;
-    assign pass_complete_s1 = 1'b1;
   end
 
   for (genvar phase = 0; phase < Phases; phase++) begin : g_phase
@@ -333,7 +330,8 @@ module alt_me_fme_cost
       pass_valid_s2 <= 1'b0;
     end else begin
       pass_valid_s1 <= lane_valid;
-      pass_valid_s2 <= pass_valid_s1 && pass_complete_s1;
+      // the last step belongs to the last group, so a pass is complete with it
+      pass_valid_s2 <= pass_valid_s1 && pass_steps_s1[FracSteps-1];
     end
   end
 
