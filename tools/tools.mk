@@ -151,6 +151,11 @@ pnr_usage = /usr/bin/time -a -o $(PNR_DIR)/$(1)/usage.txt -f "$(2) %e s %M KB"
 # check. The reference's box file gives the boxes' pins.
 pnr_netlist = $(if $(call synth_unit_boxes,$(1)),$(PNR_DIR)/$(1)/logic/netlist.v,$(SYNTH_DIR)/$(1)/netlist.v)
 
+# $(call box_split,UNIT,NETLIST,BOXES,LOGIC,MAP) takes UNIT's black boxes out of NETLIST, with
+# their pins from the box file BOXES, into LOGIC and the map MAP
+box_split = python3 syn/shell_netlist.py split --netlist $(2) --boxes $(3) \
+	$(addprefix --box ,$(call synth_unit_boxes,$(1))) --logic $(4) --map $(5)
+
 # $(call pnr_reference,UNIT,FOLDER) writes the reference of the equivalence check into FOLDER
 define pnr_reference
 set -f; libs=$$(call layout_variable,WC_LIB_FILES); \
@@ -173,10 +178,8 @@ pnr-$(1):
 	@echo "pnr $(1)"
 	$(if $(call synth_unit_boxes,$(1)),@mkdir -p $(PNR_DIR)/$(1)/logic && \
 		{ $(call pnr_reference,$(1),$(PNR_DIR)/$(1)/logic) > $(PNR_DIR)/$(1)/logic/split.log 2>&1 && \
-		python3 syn/shell_netlist.py split --netlist $(SYNTH_DIR)/$(1)/netlist.v \
-			--boxes $(PNR_DIR)/$(1)/logic/reference.v.boxes \
-			$(addprefix --box ,$(call synth_unit_boxes,$(1))) \
-			--logic $(PNR_DIR)/$(1)/logic/netlist.v --map $(PNR_DIR)/$(1)/logic/boxes.json \
+		$(call box_split,$(1),$(SYNTH_DIR)/$(1)/netlist.v,$(PNR_DIR)/$(1)/logic/reference.v.boxes,$\
+			$(PNR_DIR)/$(1)/logic/netlist.v,$(PNR_DIR)/$(1)/logic/boxes.json) \
 			>> $(PNR_DIR)/$(1)/logic/split.log 2>&1 || \
 		{ echo "box split failed" >> $(PNR_DIR)/$(1)/failed.txt; tail -n 5 $(PNR_DIR)/$(1)/logic/split.log; }; })
 	@cp $(call pnr_netlist,$(1)) $(call pnr_results,$(1))/1_2_yosys.v || true
@@ -277,9 +280,9 @@ timing-view-$(1):
 	$(MAKE) --no-print-directory reference-$(1) REFERENCE_DIR=$(TIMING_DIR)/views/$(1) \
 		REFERENCE_FLAGS=--boxes-by-parameters \
 		>> $(TIMING_DIR)/views/$(1)/view.log 2>&1 && \
-	python3 syn/shell_netlist.py split --netlist $(TIMING_DIR)/views/synth/$(1)/netlist.v \
-		--boxes $(TIMING_DIR)/views/$(1)/reference.v.boxes $(addprefix --box ,$(call synth_unit_boxes,$(1))) \
-		--logic $(TIMING_DIR)/views/$(1)/logic.v --map $(TIMING_DIR)/views/$(1)/boxes.json \
+	$(call box_split,$(1),$(TIMING_DIR)/views/synth/$(1)/netlist.v,$\
+		$(TIMING_DIR)/views/$(1)/reference.v.boxes,$(TIMING_DIR)/views/$(1)/logic.v,$\
+		$(TIMING_DIR)/views/$(1)/boxes.json) \
 		>> $(TIMING_DIR)/views/$(1)/view.log 2>&1 || \
 		{ tail -n 5 $(TIMING_DIR)/views/$(1)/view.log; echo "timing: the view $(1) failed" >&2; exit 1; }
 
@@ -329,10 +332,9 @@ define TIMING_TOP_RECIPE
 		$(MAKE) --no-print-directory synth-$(TIMING_SHELL) && \
 		$(MAKE) --no-print-directory reference-$(TIMING_SHELL) REFERENCE_DIR=$(TIMING_DIR)/shell \
 			> $(TIMING_DIR)/shell/reference.log 2>&1 && \
-		python3 syn/shell_netlist.py split --netlist $(SYNTH_DIR)/$(TIMING_SHELL)/netlist.v \
-			--boxes $(TIMING_DIR)/shell/reference.v.boxes \
-			$(addprefix --box ,$(call synth_unit_boxes,$(TIMING_SHELL))) \
-			--logic $(TIMING_DIR)/shell/logic.v --map $(TIMING_DIR)/shell/boxes.json; \
+		$(call box_split,$(TIMING_SHELL),$(SYNTH_DIR)/$(TIMING_SHELL)/netlist.v,$\
+			$(TIMING_DIR)/shell/reference.v.boxes,$(TIMING_DIR)/shell/logic.v,$\
+			$(TIMING_DIR)/shell/boxes.json); \
 	else \
 		for file in $(addprefix $(TIMING_SHELL_LAYOUT)/logic/,boxes.json reference.v.boxes) \
 			$(TIMING_SHELL_LAYOUT)/results/asap7/$(LAYOUT_NAME)/base/6_final.v; do \
