@@ -54,6 +54,18 @@ if {$wiring_faults != 0} {
   incr failed
 }
 
+# The minimum port delays take the capturing register's hold time at a clock slew of 60 ps, so
+# a tree that is slower at any register fails the check.
+set clock_slew_limit 60.0
+set clock_slew 0.0
+foreach pin [all_registers -clock_pins] {
+  set clock_slew [expr {max($clock_slew, [get_property $pin slew_max])}]
+}
+puts $report [format "clock slew %.1f" $clock_slew]
+if {$clock_slew > $clock_slew_limit} {
+  incr failed
+}
+
 # setup and hold at every corner
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {

@@ -14,7 +14,7 @@ import sys
 
 BASE = pathlib.Path("asap7/alt_me/base")
 CHECK_FIELDS = ("cells", "area", "utilization", "routed nets", "unrouted nets", "wiring faults",
-                "WC setup slack", "WC hold slack", "BC setup slack", "BC hold slack")
+                "clock slew", "WC setup slack", "WC hold slack", "BC setup slack", "BC hold slack")
 FIELD_LINE = re.compile(r"^(?P<name>[A-Za-z ]+?) (?P<value>-?[\d.]+)$")
 USAGE_LINE = re.compile(r"^(?P<step>[a-z]+) (?P<seconds>[\d.]+) s (?P<memory>\d+) KB$")
 
@@ -126,11 +126,11 @@ def main():
     arguments = parser.parse_args()
 
     columns = ("{:<14} {:>9} {:>9} {:>5} {:>8} {:>8} {:>8} {:>8} {:>7} {:>4} {:>9} {:>6} "
-               "{:>6} {:>6}  {}")
+               "{:>6} {:>6} {:>6}  {}")
     if not arguments.no_header:
         print(columns.format("unit", "cells", "area um2", "util", "WC setup", "WC hold",
-                             "BC setup", "BC hold", "hold bf", "DRC", "nets", "equiv", "min",
-                             "GB", "verdict"))
+                             "BC setup", "BC hold", "hold bf", "DRC", "nets", "equiv", "slew",
+                             "min", "GB", "verdict"))
     status = 0
     for folder in arguments.folders:
         check, drc, hold, proved, usage, failures = read_unit(folder)
@@ -144,6 +144,7 @@ def main():
             figure("BC hold slack", "{:.1f}"), "-" if hold is None else f"{hold:,}",
             "-" if drc is None else drc,
             figure("routed nets", "{:,.0f}"), "proved" if proved else "no",
+            figure("clock slew", "{:.1f}"),
             "-" if usage is None else f"{usage[0] / 60:.1f}",
             "-" if usage is None else f"{usage[1] / 1048576:.1f}",
             "FAILED: " + "; ".join(failures) if failures else "ok"))
