@@ -79,8 +79,8 @@ Records
 
 A record is one 320-bit word. Its kind is in bits 3:0 and its fields follow
 upward in the order of the tables below, each field in the bits above the
-previous one. Bits above the last field are reserved. They must be written as
-zero and are ignored. The package ``alt_cabac_pkg`` declares every record as a
+previous one. In an array field element 0 is in the lowest bits. Bits above
+the last field are reserved. They must be written as zero and are ignored. The package ``alt_cabac_pkg`` declares every record as a
 packed struct with the same layout (the last struct member is the kind, in the
 least significant bits). Signed fields are two's complement.
 
@@ -201,8 +201,8 @@ Each ``sao`` entry holds, from its least significant bit: ``type_idx`` (2,
 SaoTypeIdx: 0 off, 1 band, 2 edge), ``offset_abs`` (4x5, sao_offset_abs of
 offsets 0 to 3, offset 0 lowest), ``offset_sign`` (4, sao_offset_sign, bit i
 for offset i), ``band_position`` (5) and ``eo_class`` (2). Cr takes its type
-and its edge class from Cb, so the Cr entry's ``type_idx`` and ``eo_class``
-must equal those of Cb. The SAO syntax is coded as clause 7.3.8.3 gives it:
+and its edge class from Cb, so the Cr entry's ``type_idx``, and for edge
+offset its ``eo_class``, must equal those of Cb. The SAO syntax is coded as clause 7.3.8.3 gives it:
 ``sao_merge_left_flag`` only when ``ctb_x`` > 0 and ``left_available``,
 ``sao_merge_up_flag`` only when ``ctb_y`` > 0, ``above_available`` and the left
 merge is 0, and the parameters only when neither merge is 1. When a merge flag
@@ -254,7 +254,12 @@ and must be 1 where the syntax infers it (an intra CU, or a 2Nx2N CU with
 ``merge_flag``). The intra modes IntraPredModeY and IntraPredModeC choose the
 scan of 4x4 and 8x8 blocks (clause 7.4.9.11) and are not coded. The MPM list,
 the merge and AMVP candidates and the mvd values are the upstream's. A field
-that the syntax does not code is ignored.
+that the syntax does not code is ignored, except that, even where the syntax
+infers them, the ``merge_idx`` of a merged PU must be below MaxNumMergeCand,
+the ``ref_idx_lX`` of a PU that is not merged below ``num_ref_idx_lX_active``
+for each list that it uses, and ``pcm_flag`` 0 in a CU that is not skipped and
+cannot be PCM. Of the fields after ``cu_skip``, a skipped CU uses only
+``merge_idx`` of PU 0. The third bin of an AMP ``part_mode`` uses ctxInc 3.
 
 PU record
 ~~~~~~~~~
@@ -392,29 +397,94 @@ A syntax request is one record. Each element has a presence bit (``has_*``),
 and the result is the cost of the bins of every present element, binarized and
 given contexts as ``coding_quadtree``, ``coding_unit``, ``prediction_unit``,
 ``mvd_coding``, ``transform_tree`` and ``transform_unit`` would code them from
-the context inputs in the record. The layout is ``est_syntax_record_t`` of the
-package, from the kind upward: ``tag``; ``table_init``, ``init_type``, ``qp``;
-``cqt_depth``, ``left_available``, ``above_available``, ``left_depth``,
-``above_depth``, ``left_skip``, ``above_skip`` (the neighbours' CtDepth and
-cu_skip_flag for the split and skip contexts); ``log2_cb_size``,
-``log2_min_cb_size``, ``amp_enabled``, ``max_num_merge_cand``,
-``num_ref_idx_l0_active``, ``num_ref_idx_l1_active``; then the elements
-``has_split_cu``/``split_cu_flag``, ``has_transquant_bypass``,
-``has_cu_skip``, ``has_pred_mode``/``pred_mode_intra``,
-``has_part_mode``/``part_mode`` (binarized for the CU's ``pred_mode_intra``),
-``has_pcm_flag``, ``intra_pus`` (0, 1 or 4) with
-``prev_intra_luma_pred_flag``, ``mpm_idx`` and ``rem_intra_luma_pred_mode``,
-``has_intra_chroma``/``intra_chroma_pred_mode``, two PU entries, and
-``has_rqt_root_cbf``, ``has_split_transform``/``split_transform_flag`` with
-``log2_trafo_size``, ``has_cbf_luma``, ``has_cbf_cb``, ``has_cbf_cr`` with
-``trafo_depth``, and ``has_cu_qp_delta``/``cu_qp_delta``. A PU entry holds
-``has_merge_flag``, ``has_merge_idx``, ``has_inter_pred_idc`` with
-``small_pu`` (nPbW + nPbH is 12, so only the one-list bin is coded),
-``has_ref_idx_l0``, ``has_ref_idx_l1``, ``has_mvd_l0``, ``has_mvd_l1``,
-``has_mvp_l0`` and ``has_mvp_l1``, each beside its value. ``inter_pred_idc``
-takes ``cqt_depth`` as CtDepth. An element whose syntax would not code it (a
-``merge_idx`` with MaxNumMergeCand 1, a ``ref_idx`` with one reference) costs
-nothing.
+the context inputs in the record.
+
+=========================  =====  ===========================================================
+Field                      Width  Value
+=========================  =====  ===========================================================
+kind                       4      9
+tag                        8      request tag, returned with the result
+table_init                 1      initialize the table before this request
+init_type                  2      initType of that initialization
+qp                         7      SliceQpY of that initialization, signed
+cqt_depth                  2      CtDepth of the CU
+left_available             1      the left neighbour is available
+above_available            1      the above neighbour is available
+left_depth                 2      CtDepth of the left neighbour
+above_depth                2      CtDepth of the above neighbour
+left_skip                  1      cu_skip_flag of the left neighbour
+above_skip                 1      cu_skip_flag of the above neighbour
+log2_cb_size               3      log2CbSize
+log2_min_cb_size           3      MinCbLog2SizeY
+amp_enabled                1      amp_enabled_flag
+max_num_merge_cand         3      MaxNumMergeCand
+num_ref_idx_l0_active      4      num_ref_idx_l0_active_minus1 + 1
+num_ref_idx_l1_active      4      num_ref_idx_l1_active_minus1 + 1
+has_split_cu               1      presence of split_cu_flag
+split_cu_flag              1      split_cu_flag
+has_transquant_bypass      1      presence of cu_transquant_bypass_flag
+transquant_bypass          1      cu_transquant_bypass_flag
+has_cu_skip                1      presence of cu_skip_flag
+cu_skip                    1      cu_skip_flag
+has_pred_mode              1      presence of pred_mode_flag
+pred_mode_intra            1      pred_mode_flag (1 intra)
+has_part_mode              1      presence of part_mode
+part_mode                  3      PartMode as in the CU record, binarized for
+                                  ``pred_mode_intra``
+has_pcm_flag               1      presence of pcm_flag
+pcm_flag                   1      pcm_flag
+intra_pus                  3      intra PUs costed, 0, 1 or 4
+prev_intra_luma_pred_flag  4      bit i for PU i
+mpm_idx                    4x2    mpm_idx of PU i
+rem_intra_luma_pred_mode   4x5    rem_intra_luma_pred_mode of PU i
+has_intra_chroma           1      presence of intra_chroma_pred_mode
+intra_chroma_pred_mode     3      intra_chroma_pred_mode
+pu[0..1]                   2x90   PU entries, below
+has_rqt_root_cbf           1      presence of rqt_root_cbf
+rqt_root_cbf               1      rqt_root_cbf
+has_split_transform        1      presence of split_transform_flag
+split_transform_flag       1      split_transform_flag
+log2_trafo_size            3      log2TrafoSize of that flag
+has_cbf_luma               1      presence of cbf_luma
+cbf_luma                   1      cbf_luma
+has_cbf_cb                 1      presence of cbf_cb
+cbf_cb                     1      cbf_cb
+has_cbf_cr                 1      presence of cbf_cr
+cbf_cr                     1      cbf_cr
+trafo_depth                3      trafoDepth of the chroma flags and cbf_luma
+has_cu_qp_delta            1      presence of cu_qp_delta_abs and its sign
+cu_qp_delta                7      CuQpDeltaVal, signed
+=========================  =====  ===========================================================
+
+Each ``pu`` entry holds, from its least significant bit:
+
+===================  ======  =====================================================
+Field                Width   Value
+===================  ======  =====================================================
+has_merge_flag       1       presence of merge_flag
+merge_flag           1       merge_flag
+has_merge_idx        1       presence of merge_idx
+merge_idx            3       merge_idx
+has_inter_pred_idc   1       presence of inter_pred_idc
+inter_pred_idc       2       0 PRED_L0, 1 PRED_L1, 2 PRED_BI
+small_pu             1       nPbW + nPbH is 12, so only the one-list bin is coded
+has_ref_idx_l0       1       presence of ref_idx_l0
+ref_idx_l0           4       ref_idx_l0
+has_ref_idx_l1       1       presence of ref_idx_l1
+ref_idx_l1           4       ref_idx_l1
+has_mvd_l0           1       presence of mvd_coding for list 0
+mvd_l0_x, mvd_l0_y   16, 16  MvdL0, signed
+has_mvd_l1           1       presence of mvd_coding for list 1
+mvd_l1_x, mvd_l1_y   16, 16  MvdL1, signed
+has_mvp_l0           1       presence of mvp_l0_flag
+mvp_l0_flag          1       mvp_l0_flag
+has_mvp_l1           1       presence of mvp_l1_flag
+mvp_l1_flag          1       mvp_l1_flag
+===================  ======  =====================================================
+
+``inter_pred_idc`` takes ``cqt_depth`` as CtDepth. An element whose syntax
+would not code it (a ``merge_idx`` with MaxNumMergeCand 1, a ``ref_idx`` with
+one reference) costs nothing.
 
 Substreams
 ----------
@@ -457,7 +527,8 @@ model of clause 9.3.4.3 (``rtl/gen/alt_cabac_cost_table.py``): the less
 probable symbol of state s has probability 0.5 a^s with a = (0.01875 / 0.5)^(1
 / 63), and a bin costs -log2 of its probability times 2^15, rounded to nearest.
 A bypass bin costs 2^15, and a terminate bin 0 when it is 0 and 7 x 2^15 when
-it is 1. States are not updated within a request.
+it is 1. States are not updated within a request. A context that the initType
+has no initValue for takes initValue 154.
 
 A malformed request gets a result with ``est_res_error`` set and
 ``est_res_bits`` 0, and its remaining records up to the next record with
@@ -474,10 +545,14 @@ A malformed request gets a result with ``est_res_error`` set and
   3, an ``intra_chroma_pred_mode`` above 4, a ``merge_idx`` or ``ref_idx`` at
   or above its maximum, an ``inter_pred_idc`` of 3 or PRED_BI with
   ``small_pu``, a part mode that the CU cannot code, a split transform size
-  outside 3 to 5, a chroma flag with ``trafo_depth`` above 3, a
-  ``log2_min_cb_size`` below 3, or a ``log2_cb_size`` above 6 or below
-  ``log2_min_cb_size``. The part mode of an intra CU above the minimum size is
-  not coded, so it costs nothing and is not checked.
+  outside 3 to 5, a chroma flag with ``trafo_depth`` above 3, or, in a request
+  with a part mode, a ``log2_min_cb_size`` below 3 or a ``log2_cb_size`` above 6
+  or below ``log2_min_cb_size``. The part mode of an intra CU above the minimum
+  size is not coded, so it costs nothing and is not checked.
+
+The result of a record of a kind other than 8 and 9 carries bits 11:4 of the
+record as its tag. While a residual request is open, such a record ends that
+request as malformed and is dropped without a result of its own.
 
 A request whose first record asks for a table initialization with an
 ``init_type`` and ``qp`` in range loads that table even when the request is
@@ -513,19 +588,24 @@ Offset           Name             Access  Reset        Meaning
 ===============  ===============  ======  ===========  ================================================
 
 An access to an unmapped offset, a write to a read-only register or a read of
-COUNTER_CLEAR ends with ``apb_pslverr`` high and changes nothing. Counters are
-32 bits and wrap. A counter event in the cycle of a clear is lost.
+COUNTER_CLEAR ends with ``apb_pslverr`` high and changes nothing. Reserved bits
+read as zero and ignore writes. Counters are 32 bits and wrap. A write of any
+value and any strobe to COUNTER_CLEAR clears the five counters. A counter event
+in the cycle of a clear is lost.
 
 While CODER_ENABLE is 0 the syntax stream is not accepted (``rec_ready`` low)
 and the coder finishes what it has accepted. While ESTIMATOR_ENABLE is 0 the
 estimate request stream is not accepted. IDLE is 1 when no record, bin, byte
 or report of the coding path and no request or result of the estimator is
-inside the block. DROPPING is 1 from an error or an abort until the next slice
+inside the block. IDLE is 0 while a substream is open, because the arithmetic
+coder holds its state until the substream's end flags are coded, so software
+that clears CODER_ENABLE in mid-slice must abort to see IDLE. DROPPING is 1 from an error or an abort until the next slice
 record is accepted.
 
-A CTU is counted, and an error is captured, two cycles after its record is
-accepted, or three for an error found in a CU record, so a clear that
-completes in that window does not see it. An abort is captured within four
+A CTU is counted two cycles after its last record is accepted, or three when
+that record is a CU record, and an error is captured two cycles after its
+record is accepted, or three for an error found in a CU record, so a clear
+that completes in that window does not see it. An abort is captured within four
 cycles of the write that sets ABORT, and whether a clear in that window sees
 it is free. An IRQ_STATUS bit whose event falls in the cycle of its clear
 stays set, and an error in the cycle of a clear of IRQ_STATUS.ERROR is
@@ -584,15 +664,17 @@ Kind        Case
 3 CTU       a CTU record outside the picture or, within a substream, at an address no higher
             than the previous CTU's in raster order, an ``end_kind`` of 3, an
             action that the rules above forbid, an SAO offset above
-            (1 << (Min(bitDepth, 10) - 5)) - 1, a Cr type or class that differs from Cb
+            (1 << (Min(bitDepth, 10) - 5)) - 1, a Cr type, or edge class, that differs
+            from Cb
 4 CU        a CU outside the CTU or the picture, not at the next z-order position, of a
             size that the quadtree or MinCbLog2SizeY does not allow, a part mode or PCM
-            flag that the syntax cannot code for it, an inferred rqt_root_cbf of 0, a
-            PU record with a value that the syntax cannot code
+            flag that the syntax cannot code for a CU that is not skipped, an inferred
+            rqt_root_cbf of 0, a PU, in a CU or PU record, with a value that the syntax
+            cannot code or an index above its range as the CU record section gives it
 5 TU        a leaf outside its CU or not at the next z-order position, against an inferred
             split or flag, against a node's chroma flags
-6 group     a group outside its block, out of coding order, or all zero where a nonzero
-            level is required
+6 group     a group at a subblock position outside its block, out of coding order, or all
+            zero where a nonzero level is required
 7 PCM       a PCM record that no PCM CU expects, a sample at or above its bit depth's limit
 8 parity    a hidden sign that disagrees with the parity of its group
 9 abort     the ABORT bit was written
@@ -607,6 +689,11 @@ of the CTU in progress. The bytes of a substream that was cut by an error or an
 abort are not a valid slice segment. The bytes coded for the records before a
 record error follow from this specification and are compared with the model,
 but those before an abort depend on when it was written and are not.
+
+Once a segment has been cut, the upstream sends no further segment of that
+slice, so the next slice record that it sends starts an independent slice. A
+dependent slice segment after a cut segment would restore contexts and claim
+neighbours of CTUs that were never coded.
 
 Reset
 -----

@@ -140,18 +140,19 @@ Checks
   IRQ_STATUS.ERROR is set exactly when the model raised an error since the last
   clear, and ERROR_INFO holds the kind and CTB address of the first one.
 * A write takes effect at the edge where its access completes. A CTU is
-  counted two edges after the acceptance of the record that completes it, and
-  an error is captured two edges after its record, or three after a CU record,
-  as the interface gives them. After a COUNTER_CLEAR, CTU_COUNT must hold
-  exactly the CTUs counted after the clear's edge, because a count at that edge
-  is lost. After a clear of IRQ_STATUS.ERROR, the bit and ERROR_INFO must hold
-  exactly the errors captured at or after the clear's edge, because an error
-  captured at that edge is the first one after the clear. An abort is captured
-  at one of the four edges after its write, so only a clear at the second to
-  fourth of them may find it or not. When IRQ_STATUS.ERROR reads 0,
-  ERROR_INFO must read 0. BIN_COUNT is not checked after a clear written in
-  traffic, because the model counts bins when their records are accepted and
-  the design when it codes them.
+  counted two edges after the acceptance of the record that completes it, or
+  three when that record is a CU record, and an error is captured two edges
+  after its record, or three after a CU record, as the interface gives them.
+  After a COUNTER_CLEAR, CTU_COUNT must hold exactly the CTUs counted after
+  the clear's edge, because a count at that edge is lost. After a clear of
+  IRQ_STATUS.ERROR, the bit and ERROR_INFO must hold exactly the errors
+  captured at or after the clear's edge, because an error captured at that
+  edge is the first one after the clear. An abort is captured at one of the
+  four edges after its write, so only a clear at the second to fourth of them
+  may find it or not. When IRQ_STATUS.ERROR reads 0, ERROR_INFO must read 0.
+  BIN_COUNT is not checked after a clear written in traffic, because the model
+  counts bins when their records are accepted and the design when it codes
+  them.
 * While ``rst_n`` is low and for two cycles after it rises, ``apb_pready``,
   ``rec_ready``, ``est_req_ready``, ``out_valid``, ``rep_valid`` and
   ``est_res_valid`` are low, and an APB access started in the cycle that
@@ -691,8 +692,9 @@ coder                              2,971 of 2,974, 99.9%  862 of 862, 100%
 Every one of the 44 cover points of the checkers in ``dv/cabac/sva``, counted
 per bound instance, and of the 111 points of
 ``dv/coverage/cabac_cover_points.txt`` is hit. One part of the estimator is
-not reached: the syntax request check on ``log2_min_cb_size`` below 3 and
-``log2_cb_size`` above 6 or below ``log2_min_cb_size``, which no test sends.
+not reached: the check of a syntax request with a part mode on
+``log2_min_cb_size`` below 3 and ``log2_cb_size`` above 6 or below
+``log2_min_cb_size``, which no test sends.
 
 The unit tests of the estimator, the syntax unit and the context unit used to
 fail in Verilator alone. The three causes, all in their testbenches, are given
