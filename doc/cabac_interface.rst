@@ -80,9 +80,10 @@ Records
 A record is one 320-bit word. Its kind is in bits 3:0 and its fields follow
 upward in the order of the tables below, each field in the bits above the
 previous one. In an array field element 0 is in the lowest bits. Bits above
-the last field are reserved. They must be written as zero and are ignored. The package ``alt_cabac_pkg`` declares every record as a
-packed struct with the same layout (the last struct member is the kind, in the
-least significant bits). Signed fields are two's complement.
+the last field are reserved. They must be written as zero and are ignored. The
+package ``alt_cabac_pkg`` declares every record as a packed struct with the
+same layout (the last struct member is the kind, in the least significant
+bits). Signed fields are two's complement.
 
 =====  ===================  ===========================================
 Kind   Record               Stream
@@ -202,12 +203,12 @@ SaoTypeIdx: 0 off, 1 band, 2 edge), ``offset_abs`` (4x5, sao_offset_abs of
 offsets 0 to 3, offset 0 lowest), ``offset_sign`` (4, sao_offset_sign, bit i
 for offset i), ``band_position`` (5) and ``eo_class`` (2). Cr takes its type
 and its edge class from Cb, so the Cr entry's ``type_idx``, and for edge
-offset its ``eo_class``, must equal those of Cb. The SAO syntax is coded as clause 7.3.8.3 gives it:
-``sao_merge_left_flag`` only when ``ctb_x`` > 0 and ``left_available``,
-``sao_merge_up_flag`` only when ``ctb_y`` > 0, ``above_available`` and the left
-merge is 0, and the parameters only when neither merge is 1. When a merge flag
-is not coded its field must be 0. Fields that the syntax does not code are
-ignored.
+offset its ``eo_class``, must equal those of Cb. The SAO syntax is coded as
+clause 7.3.8.3 gives it: ``sao_merge_left_flag`` only when ``ctb_x`` > 0 and
+``left_available``, ``sao_merge_up_flag`` only when ``ctb_y`` > 0,
+``above_available`` and the left merge is 0, and the parameters only when
+neither merge is 1. When a merge flag is not coded its field must be 0. Fields
+that the syntax does not code are ignored.
 
 The action of the first CTU after a slice record must be initialize,
 synchronize or restore, and after a CTU that ended a substream it must be
@@ -599,8 +600,8 @@ estimate request stream is not accepted. IDLE is 1 when no record, bin, byte
 or report of the coding path and no request or result of the estimator is
 inside the block. IDLE is 0 while a substream is open, because the arithmetic
 coder holds its state until the substream's end flags are coded, so software
-that clears CODER_ENABLE in mid-slice must abort to see IDLE. DROPPING is 1 from an error or an abort until the next slice
-record is accepted.
+that clears CODER_ENABLE in mid-slice must abort to see IDLE. DROPPING is 1
+from an error or an abort until the next slice record is accepted.
 
 A CTU is counted two cycles after its last record is accepted, or three when
 that record is a CU record, and an error is captured two cycles after its
