@@ -35,18 +35,49 @@ Reference of every port delay              The clock at the      The neighbourin
                                            clock pin of one      same tree, so their registers are
                                            register              clocked with this unit's, at each
                                                                  corner.
-Input delay on every input but ``clk``     625 ps max, 35 ps     Budget of the neighbouring units,
-                                           min                   and the clock-to-output delay of
-                                                                 their registers at the fast corner.
-Output delay on every output               625 ps max, -10 ps    Budget of the neighbouring units,
-                                           min                   and a hold time under 10 ps at
-                                                                 their registers.
+Input delay on every input but ``clk``     625 ps max, 32 ps     Budget of the neighbouring units,
+                                           min                   and the earliest launch of their
+                                                                 flops (below).
+Output delay on every output               625 ps max, -37 ps    Budget of the neighbouring units,
+                                           min                   and the largest hold time of their
+                                                                 flops (below).
+Clock slew at every register               At most 60 ps         The hold times below are taken at
+                                                                 this slew. The layout check fails
+                                                                 a unit whose tree is slower.
 False path to the asynchronous pins of                           The reset nets are unbuffered
 registers, until clock tree synthesis                            until placement. The layout
                                                                  removes the exception before
                                                                  clock tree synthesis, so recovery
                                                                  and removal are signed off.
+Clock uncertainty, jitter and derate       None                  The PDK gives no figure for
+                                                                 on-chip variation and the clock's
+                                                                 source lies outside the block, so
+                                                                 sign-off carries neither
+                                                                 uncertainty nor derate.
 =========================================  ====================  ===================================
+
+The minimum port delays stand for a register of the neighbouring unit on the
+same clock tree. They are taken from the RVT sequential library of the PDK
+(``asap7sc7p5t_SEQ_RVT``, NLDM tables of the FF and SS corners) over the flops
+that synthesis may use (DFFHQNx1 to DFFHQNx3, DFFHQx4 and DFFASRHQNx1). A
+launch is earliest at the least clock slew and load of the tables (5 ps and
+0.72 fF). A hold time is largest at the least data slew of the tables (5 ps)
+and grows with the clock slew, so it is read at the 60 ps that the layout
+check allows, between the tables' columns at 40 and 80 ps.
+
+===================================  ==========  ==========  ======================
+Figure                               BC          WC          Flop
+===================================  ==========  ==========  ======================
+Earliest clock-to-output delay       32.2 ps     68.9 ps     DFFHQNx1
+Largest hold time, 60 ps clock slew  20.2 ps     36.7 ps     DFFASRHQNx1, falling
+                                                             data
+===================================  ==========  ==========  ======================
+
+One constraint file serves both corners, so the minimum input delay is the
+launch at the fast corner and the minimum output delay the hold time at the
+slow corner, each rounded toward the safe side. Each is pessimistic at the
+other corner (by 37 ps for inputs at WC and 17 ps for outputs at BC), which
+costs hold buffers and nothing else.
 
 That false path is the only timing exception. Every unit is constrained by
 the same file, so its ports get the block's budgets, as if each neighbouring
@@ -1100,14 +1131,14 @@ Reference of every port delay                The clock at the      The neighbour
                                              clock pin of one      same tree, so their registers are
                                              register              clocked with this unit's, at each
                                                                    corner.
-Input delay on every input but ``clk``       625 ps max, 35 ps     Budget of the neighbouring units,
-                                             min                   and the clock-to-output delay of
-                                                                   their registers at the fast corner.
-Output delay on every output                 625 ps max, -10 ps    Budget of the neighbouring units,
-                                             min                   and a hold time under 10 ps at
-                                                                   their registers.
+Input delay on every input but ``clk``       625 ps max, 32 ps     As for the motion-estimation block.
+                                             min
+Output delay on every output                 625 ps max, -37 ps    As for the motion-estimation block.
+                                             min
+Clock slew at every register                 At most 60 ps         As for the motion-estimation block.
 False path to the asynchronous pins of                             As for the motion-estimation block.
 registers, until clock tree synthesis
+Clock uncertainty, jitter and derate         None                  As for the motion-estimation block.
 ===========================================  ====================  ===================================
 
 That false path is the coder's only timing exception. ``rst_n`` is timed
