@@ -115,6 +115,13 @@ int CoderModel::accept(const Word& word) {
 
   if (state_ == State::kDropping && kind != kKindSlice) return kErrorNone;
 
+  // a CTU record names its own CTB in ERROR_INFO, also where it is not expected
+  if (kind == kKindCtu) {
+    const CtuRecord ctu = CtuRecord::unpack(word);
+    last_ctb_x_ = ctu.ctb_x;
+    last_ctb_y_ = ctu.ctb_y;
+  }
+
   const bool known = kind >= kKindSlice && kind <= kKindPu;
   if (!known) {
     error = kErrorRecord;
@@ -131,8 +138,6 @@ int CoderModel::accept(const Word& word) {
       error = kErrorRecord;
     } else {
       const CtuRecord ctu = CtuRecord::unpack(word);
-      last_ctb_x_ = ctu.ctb_x;
-      last_ctb_y_ = ctu.ctb_y;
       error = check_ctu(ctu);
       if (!error) code_ctu(ctu);
     }
