@@ -148,7 +148,11 @@ Checks
   exactly the errors captured at or after the clear's edge, because an error
   captured at that edge is the first one after the clear. An abort is captured
   at one of the four edges after its write, so only a clear at the second to
-  fourth of them may find it or not. When IRQ_STATUS.ERROR reads 0,
+  fourth of them may find it or not. A read returns what its register held
+  before the edge that completes it, so a read of ERROR_INFO or IRQ_STATUS that
+  completes at the fifth edge after the write must show the abort, and
+  ``cabac_abort_capture`` times its first read to that edge, reading each
+  register first in turn. When IRQ_STATUS.ERROR reads 0,
   ERROR_INFO must read 0. BIN_COUNT is not checked after a clear written in
   traffic, because the model counts bins when their records are accepted and
   the design when it codes them.
@@ -286,7 +290,8 @@ Option                 Meaning
 ``--records``          record file of the ``file`` and ``stream_throughput`` tests
 ``--output``           file that the ``file`` test writes with the design's substreams and
                        reports, in the record file format, for decoding back
-``--write``            record file that ``write_file`` writes from generated slices
+``--write``            record file that ``write_file`` writes from generated slices, and
+                       ``wide_picture`` from its own records, with the model's substreams
 ``--target``           limit of a throughput test
 ``--max-cycles``       watchdog limit
 ``--idle-limit``       cycles without a transfer after which the watchdog fails the run
@@ -344,6 +349,16 @@ cabac_error_clear              IRQ_STATUS.ERROR written at each of twelve offset
 cabac_record_kinds             a record of an unexpected kind after each kind of record, between
                                an inter NxN CU and its PU record and after a slice, and an
                                invalid slice record while dropping
+cabac_wide_picture             one-row P slices of skipped CUs 8,192 wide at CTB 16, 32 and 64,
+                               and 8,136 wide at CTB 64, which must code without an error
+cabac_error_ctu_address        a CTU record as the first record after each of two resets, where
+                               a CU, TU or PU record is due, and after the end of a slice
+                               segment, and one with action continue after a slice record, each
+                               reported in ERROR_INFO at its own CTB
+cabac_abort_capture            ABORT written in dense I slices of 64x64 with a third of the
+                               records accepted and the coder busy, without backpressure and
+                               with ``out_ready`` low from 200 cycles before the write to 600
+                               after, then a slice that must match the model
 cabac_est_random               residual requests of every size and component, syntax requests
 cabac_est_snapshot             requests in flight while CTUs take snapshots
 cabac_est_errors               every kind of malformed request, each followed by valid ones

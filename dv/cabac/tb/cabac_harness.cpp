@@ -470,6 +470,13 @@ void Harness::start_write(uint32_t address, uint32_t data, int gap) {
   apb_.start(request, gap);
 }
 
+void Harness::start_read(uint32_t address, int gap) {
+  ApbRequest request;
+  request.address = address;
+  write_pending_ = false;
+  apb_.start(request, gap);
+}
+
 void Harness::note_write(const ApbRequest& request) {
   const uint64_t edge = cycle_;
   if (request.address == reg::kIrqStatus && (request.data & reg::kIrqError) && (request.strobe & 1)) {
@@ -519,8 +526,11 @@ void Harness::request(const std::vector<Word>& records) {
 void Harness::abort() {
   const uint32_t control = read(reg::kControl);
   write(reg::kControl, control | reg::kAbort);
+  note_abort(cycle_ - 1);
+}
+
+void Harness::note_abort(uint64_t written) {
   model_.abort();
-  const uint64_t written = cycle_ - 1;
   error_edges_.resize(model_.errors.size(), {written + 1, written + kAbortWindow});
   last_abort_edge = written;
 }

@@ -183,6 +183,8 @@ class Harness {
   ApbResponse raw(bool write, uint32_t address, uint32_t data = 0, uint8_t strobe = 0xF);
   // starts a write after gap idle cycles and returns, apb_done() tells when it completed
   void start_write(uint32_t address, uint32_t data, int gap);
+  // started after edge E, the read completes at edge E + 3 + gap
+  void start_read(uint32_t address, int gap);
   bool apb_done() const { return apb_.done(); }
   const ApbResponse& apb_response() const { return apb_.response(); }
 
@@ -193,6 +195,8 @@ class Harness {
   size_t records_pending() const { return records_.size(); }
   size_t requests_pending() const { return requests_.size(); }
   void abort();
+  // applies to the model an abort whose write completed at the given edge
+  void note_abort(uint64_t written);
   // edge at which the last write of ABORT completed
   uint64_t last_abort_edge = 0;
   // runs until every record and request is taken and every expected output has left

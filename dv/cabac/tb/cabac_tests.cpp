@@ -696,6 +696,294 @@ void test_abort(Harness& h) {
   end_checks(h);
 }
 
+// P slice with every tool off, one reference a list
+SliceRecord plain_p_slice(int log2_ctb, int width, int height) {
+  SliceRecord s;
+  s.slice_type = kSliceP;
+  s.slice_qp = 26;
+  s.log2_ctb_size = log2_ctb;
+  s.log2_min_cb_size = 3;
+  s.log2_min_tb_size = 2;
+  s.log2_max_tb_size = std::min(log2_ctb, 5);
+  s.log2_min_cu_qp_delta_size = log2_ctb;
+  s.max_num_merge_cand = 2;
+  s.pic_width = width;
+  s.pic_height = height;
+  return s;
+}
+
+Word ctu_record(int x, int y, bool left, bool above, int action, int end_kind) {
+  CtuRecord c;
+  c.ctb_x = x;
+  c.ctb_y = y;
+  c.left_available = left;
+  c.above_available = above;
+  c.action = action;
+  c.end_kind = end_kind;
+  return c.pack();
+}
+
+Word skipped_cu(int x0, int y0, int log2_size) {
+  CuRecord c;
+  c.x = x0 / 8;
+  c.y = y0 / 8;
+  c.log2_cb_size = log2_size;
+  c.cu_skip = true;
+  return c.pack();
+}
+
+// one CTB row of 16x16 CTBs, each of four skipped 8x8 CUs in z-order
+std::vector<Word> skipped_row(const SliceRecord& s) {
+  std::vector<Word> records = {s.pack()};
+  const int ctbs = s.width_in_ctbs();
+  for (int x = 0; x < ctbs; ++x) {
+    records.push_back(ctu_record(x, 0, x > 0, false, x == 0 ? kInitialize : kContinue,
+                                 x + 1 == ctbs ? kEndSlice : kEndNone));
+    for (int i = 0; i < 4; ++i) records.push_back(skipped_cu(16 * x + 8 * (i & 1), 8 * (i >> 1), 3));
+  }
+  return records;
+}
+
+void write_records(const std::string& path, const std::vector<Word>& records,
+                   const CoderModel& model) {
+  std::ofstream out(path);
+  if (!out) throw TestFailure("cannot write " + path);
+  for (const Word& word : records) out << "r " << word.hex() << "\n";
+  for (const SubstreamResult& sub : model.substreams) {
+    out << "s " << sub.end_slice << " " << sub.error << " ";
+    char digits[4];
+    for (uint8_t byte : sub.bytes) {
+      std::snprintf(digits, sizeof digits, "%02x", byte);
+      out << digits;
+    }
+    out << "\n";
+  }
+}
+
+// pictures of the largest pic_width at every CTB size, the last CTB ending at x 8192
+void test_wide_picture(Harness& h) {
+  Generator& g = h.generator();
+  std::vector<Word> all = skipped_row(plain_p_slice(4, 8192, 16));
+
+  // CTB 32 and 64, one CTB row, the 8,136 wide one ending in an 8-sample column
+  const int shapes[][2] = {{5, 8192}, {6, 8192}, {6, 8136}};
+  for (const auto& shape : shapes) {
+    SliceRecord s = plain_p_slice(shape[0], shape[1], 1 << shape[0]);
+    Knobs k;
+    k.skip_percent = 100;
+    k.split_percent = 0;
+    const std::vector<Word> records = g.picture(s, LayoutSpec(), k);
+    all.insert(all.end(), records.begin(), records.end());
+  }
+
+  h.send(all);
+  end_checks(h);
+  for (const ErrorEvent& event : h.model().errors) {
+    h.fail(std::string("the model raised a ") + error_name(event.kind) + " error at " +
+           std::to_string(event.ctb_x) + "," + std::to_string(event.ctb_y));
+  }
+  h.check(h.model().substreams.size() == 4 && h.substreams_seen() == 4,
+          "expected four substreams, one a slice");
+  if (!h.options().write.empty()) write_records(h.options().write, all, h.model());
+}
+
+// CTU records where none is due, and one that fails its own checks, each of which ERROR_INFO must
+// report at the CTU record's own CTB
+void test_error_ctu_address(Harness& h) {
+  const SliceRecord s = plain_p_slice(4, 32, 32);
+
+  // a whole 32x32 picture of skipped CUs, ending at CTB (1,1)
+  std::vector<Word> valid = {s.pack()};
+  for (int ctb = 0; ctb < 4; ++ctb) {
+    const int x = ctb & 1;
+    const int y = ctb >> 1;
+    valid.push_back(ctu_record(x, y, x > 0, y > 0, ctb == 0 ? kInitialize : kContinue,
+                               ctb == 3 ? kEndSlice : kEndNone));
+    for (int i = 0; i < 4; ++i) {
+      valid.push_back(skipped_cu(16 * x + 8 * (i & 1), 16 * y + 8 * (i >> 1), 3));
+    }
+  }
+
+  auto expect = [&](const std::string& name, const std::vector<Word>& records, int kind, int x,
+                    int y) {
+    h.send(records);
+    h.send(valid);
+    h.drain();
+    const uint32_t want = uint32_t(kind) | uint32_t(x) << 4 | uint32_t(y) << 16;
+    const std::vector<ErrorEvent>& errors = h.model().errors;
+    if (errors.empty() || errors.back().kind != kind || errors.back().ctb_x != x ||
+        errors.back().ctb_y != y) {
+      h.fail(name + ": the model does not raise " + hex(want));
+    }
+    const uint32_t irq = h.read(reg::kIrqStatus);
+    const uint32_t info = h.read(reg::kErrorInfo);
+    if (!(irq & reg::kIrqError) || info != want) {
+      h.fail(name + ": IRQ_STATUS " + hex(irq) + ", ERROR_INFO " + hex(info) +
+             ", expected ERROR set and ERROR_INFO " + hex(want));
+    }
+    h.write(reg::kIrqStatus, 0x7);
+  };
+
+  expect("CTU record (2,1) as the first record after reset",
+         {ctu_record(2, 1, true, true, kInitialize, kEndNone)},
+         kErrorRecord, 2, 1);
+
+  std::vector<Word> records(valid.begin(), valid.begin() + 7);
+  records.push_back(skipped_cu(16, 0, 3));
+  records.push_back(ctu_record(1, 1, false, true, kContinue, kEndNone));
+  expect("CTU record (1,1) where the second CU of CTB (1,0) is due", records, kErrorRecord, 1, 1);
+
+  records = valid;
+  records.push_back(ctu_record(0, 1, false, true, kContinue, kEndSlice));
+  expect("CTU record (0,1) where a slice record is due after the end of a slice segment",
+         records, kErrorRecord, 0, 1);
+
+  expect("CTU record (0,1) with action continue right after a slice record",
+         {s.pack(), ctu_record(0, 1, false, false, kContinue, kEndSlice)}, kErrorCtu, 0, 1);
+
+  // an inter 2Nx2N CU with rqt_root_cbf 1 waits for its TU record
+  CuRecord inter;
+  inter.log2_cb_size = 3;
+  inter.pred_mode_intra = false;
+  inter.rqt_root_cbf = true;
+  records.assign(valid.begin(), valid.begin() + 2);
+  records.push_back(inter.pack());
+  records.push_back(ctu_record(1, 0, true, false, kContinue, kEndNone));
+  expect("CTU record (1,0) where a TU record of CTB (0,0) is due", records, kErrorRecord, 1, 0);
+
+  // an inter NxN CU of 16x16 waits for its PU record
+  SliceRecord nxn = s;
+  nxn.log2_min_cb_size = 4;
+  inter.log2_cb_size = 4;
+  inter.part_mode = kPartNxN;
+  records = {nxn.pack(), ctu_record(0, 0, false, false, kInitialize, kEndNone), inter.pack(),
+             ctu_record(1, 1, false, false, kContinue, kEndNone)};
+  expect("CTU record (1,1) where the PU record of CTB (0,0) is due", records, kErrorRecord, 1, 1);
+
+  // the same after a reset in mid-test
+  h.assert_reset();
+  h.run(5);
+  h.release_reset();
+  h.run(4);
+  expect("CTU record (1,0) as the first record after a second reset",
+         {ctu_record(1, 0, true, false, kContinue, kEndNone)}, kErrorRecord, 1, 0);
+  end_checks(h);
+}
+
+// ABORT written in the middle of a dense I slice, with the record stream held and the coder
+// busy, then ERROR_INFO and IRQ_STATUS read back to back. The capture is due at one of the four
+// edges after the edge that completes the write, and a read returns what its register held
+// before the edge that completes it, so the first read is timed to complete at the fifth edge
+// after the write and must already see the abort.
+void test_abort_capture(Harness& h) {
+  Generator& g = h.generator();
+  h.set_record_idle(0);
+  h.set_output(100, 0);
+  h.set_report(100, 0);
+  std::vector<Word> records;
+  for (int round = 0; round < 12; ++round) {
+    const bool stalled = round >= 6;
+    const bool info_first = round % 2 == 0;
+    const std::string name = "round " + std::to_string(round) + " (" +
+                             (stalled ? "out_ready low" : "no backpressure") + ", " +
+                             (info_first ? "ERROR_INFO" : "IRQ_STATUS") + " read first)";
+
+    // each slice is cut twice at the same record, once for each register read first
+    if (info_first) {
+      SliceRecord s = g.random_slice(kSliceI, 4, 64, 64);
+      s.pcm_enabled = false;
+      Knobs k;
+      k.split_percent = 40;
+      k.cbf_percent = 90;
+      k.density_percent = 90;
+      k.escape_percent = 60;
+      k.large_percent = 20;
+      records = g.picture(s, LayoutSpec(), k);
+    }
+    const size_t third = records.size() / 3;
+    h.send(records);
+    while (h.records_pending() > records.size() - third) h.cycle();
+    h.hold_records(true);
+    while (h.dut().rec_valid) h.cycle();
+    const size_t accepted = records.size() - h.records_pending();
+
+    if (stalled) {
+      h.set_output(0, 0);
+      h.run(200);
+    }
+    h.start_write(reg::kControl, reg::kCoderEnable | reg::kEstimatorEnable | reg::kAbort, 0);
+    while (!h.apb_done()) h.cycle();
+    const uint64_t written = h.now() - 1;
+    h.note_abort(written);
+
+    auto captured = [](uint32_t address, uint32_t value) {
+      return address == reg::kErrorInfo ? (value & 15) == kErrorAbort : (value & reg::kIrqError) != 0;
+    };
+    const uint32_t first = info_first ? reg::kErrorInfo : reg::kIrqStatus;
+    const uint32_t second = info_first ? reg::kIrqStatus : reg::kErrorInfo;
+    h.start_read(first, int(kAbortWindow) - 2);
+    while (!h.apb_done()) h.cycle();
+    const uint64_t first_edge = h.now() - 1;
+    const uint32_t first_value = h.apb_response().data;
+    h.start_read(second, 0);
+    while (!h.apb_done()) h.cycle();
+    const uint64_t second_edge = h.now() - 1;
+    const uint32_t second_value = h.apb_response().data;
+    h.check(first_edge == written + kAbortWindow + 1,
+            name + ": the first read completed " + std::to_string(first_edge - written) +
+                " edges after the write");
+
+    // on a miss, polls the register to show how late the capture came
+    for (auto read : {std::make_pair(first, std::make_pair(first_edge, first_value)),
+                      std::make_pair(second, std::make_pair(second_edge, second_value))}) {
+      const uint32_t address = read.first;
+      if (captured(address, read.second.second)) continue;
+      const std::string register_name = address == reg::kErrorInfo ? "ERROR_INFO" : "IRQ_STATUS";
+      uint64_t seen_edge = 0;
+      while (!seen_edge && h.now() < written + 5000) {
+        if (stalled && h.now() >= written + 600) h.set_output(100, 0);
+        h.start_read(address, 0);
+        while (!h.apb_done()) h.cycle();
+        if (captured(address, h.apb_response().data)) seen_edge = h.now() - 1;
+      }
+      h.fail(name + ": " + register_name + " reads " + hex(read.second.second) +
+             " at the read that completes " + std::to_string(read.second.first - written) +
+             " edges after the write of ABORT, expected the abort captured within " +
+             std::to_string(kAbortWindow) + " edges; the first read that sees it completes " +
+             (seen_edge ? std::to_string(seen_edge - written) : std::string("no")) +
+             " edges after the write");
+    }
+
+    // the abort names a CTU whose record was accepted
+    const uint32_t info = h.read(reg::kErrorInfo);
+    bool known = false;
+    for (size_t i = 0; i < accepted; ++i) {
+      if (kind_of(records[i]) != kKindCtu) continue;
+      const CtuRecord c = CtuRecord::unpack(records[i]);
+      known = known || info == (uint32_t(kErrorAbort) | uint32_t(c.ctb_x) << 4 | uint32_t(c.ctb_y) << 16);
+    }
+    h.check(known, name + ": ERROR_INFO " + hex(info) + " names no CTU of the cut slice");
+
+    while (stalled && h.now() < written + 600) h.cycle();
+    h.set_output(100, 0);
+    h.drain();
+    std::printf("%s: %zu of %zu records accepted, ABORT written at edge %llu, last output word "
+                "%lld edges after it, ERROR_INFO %s\n",
+                name.c_str(), accepted, records.size(), (unsigned long long)written,
+                (long long)h.last_output_cycle - (long long)written, hex(info).c_str());
+
+    // the bins coded before the cut depend on when the abort landed, so the counters restart
+    h.write(reg::kIrqStatus, 0x7);
+    h.write(reg::kCounterClear, 1);
+    h.hold_records(false);
+    SliceRecord next = g.random_slice(g.range(0, 2), 4, 64, 48);
+    h.send(g.picture(next, LayoutSpec(), random_knobs(h)));
+    h.drain();
+    h.check_errors();
+  }
+  end_checks(h);
+}
+
 // a reset in mid-stream, with an access in the first cycle after it
 void test_reset(Harness& h) {
   Generator& g = h.generator();
@@ -1391,6 +1679,9 @@ TestFunction find_test(const std::string& name) {
       {"write_file", write_file},
       {"min_cu", test_min_cu},
       {"deep_inter", test_deep_inter},
+      {"wide_picture", test_wide_picture},
+      {"error_ctu_address", test_error_ctu_address},
+      {"abort_capture", test_abort_capture},
   };
   for (const auto& test : kTests) {
     if (name == test.first) return test.second;

@@ -46,6 +46,12 @@ cabac_record_kinds_ARGS := --test record_kinds --slices 6 $(CABAC_TRAFFIC)
 cabac_c3_parity_last_ARGS := --test parity_last
 cabac_c4_abort_ARGS := --test abort --slices 8 $(CABAC_TRAFFIC)
 
+# limits and timing that the interface states
+cabac_wide_picture_ARGS := --test wide_picture --rec-idle 10 --out-ready 80 --out-stall 0 \
+	--rep-ready 80 --rep-stall 0
+cabac_error_ctu_address_ARGS := --test error_ctu_address $(CABAC_TRAFFIC)
+cabac_abort_capture_ARGS := --test abort_capture
+
 # clears that meet the events they clear
 cabac_counter_clear_ARGS := --test counter_clear --slices 4 $(CABAC_TRAFFIC)
 cabac_error_clear_ARGS := --test error_clear --slices 8 $(CABAC_TRAFFIC)
@@ -75,7 +81,8 @@ CABAC_TESTS := cabac_regs cabac_control cabac_reset cabac_first_intra cabac_rand
 	cabac_errors cabac_c3_parity_last cabac_c4_abort cabac_est_random cabac_est_snapshot cabac_est_errors \
 	cabac_est_throughput cabac_est_corners cabac_counter_clear cabac_error_clear \
 	cabac_record_kinds cabac_file_intra cabac_case_p_greater1 cabac_case_min_cu_2nx2n \
-	cabac_case_min_cu_nxn cabac_case_wpp_dependent cabac_throughput
+	cabac_case_min_cu_nxn cabac_case_wpp_dependent cabac_throughput cabac_wide_picture \
+	cabac_error_ctu_address cabac_abort_capture
 
 $(foreach test,$(CABAC_TESTS),$(eval $(test)_ARGS += --name $(test) \
 	--seed $$(or $$($(test)_SEED),1)))
