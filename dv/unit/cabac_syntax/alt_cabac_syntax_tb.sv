@@ -1000,6 +1000,55 @@ module alt_cabac_syntax_tb;
     return pcm;
   endfunction
 
+  // skipped CUs of one size filling a CTB at unit position (x, y)
+  task automatic skipped_cus(input int x, input int y, input int log2_size, input int count);
+    cu_record_t cu;
+    for (int index = 0; index < count; index++) begin
+      cu = base_cu(x + index % 2, y + index / 2, log2_size);
+      cu.cu_skip = 1'b1;
+      send(RecordWidth'(cu));
+    end
+  endtask
+
+  // the last CTB column of a picture 8,192 wide at every CTB size, and CTUs whose origin is
+  // past 2,048 units
+  task automatic wide_picture;
+    slice_record_t slice;
+    slice = base_slice(SliceP);
+    slice.slice_qp = 7'sd26;
+    slice.max_num_merge_cand = 3'd2;
+    slice.pic_width = PicDimWidth'(8192);
+    send(RecordWidth'(slice));
+    send(RecordWidth'(base_ctu(511, 0, EndSliceSegment)));
+    skipped_cus(1022, 0, 3, 4);
+    expect_bins("Init:154 C2:1 C6:1 C10:0 C7:1 C10:0 C7:1 C10:0 C8:1 C10:0 T1 End:1");
+
+    slice.log2_ctb_size = 3'd5;
+    slice.pic_height = PicDimWidth'(32);
+    send(RecordWidth'(slice));
+    send(RecordWidth'(base_ctu(255, 0, EndSliceSegment)));
+    skipped_cus(1020, 0, 5, 1);
+    expect_bins("Init:154 C2:0 C6:1 C10:0 T1 End:1");
+
+    slice.log2_ctb_size = 3'd6;
+    slice.pic_height = PicDimWidth'(64);
+    send(RecordWidth'(slice));
+    send(RecordWidth'(base_ctu(127, 0, EndSliceSegment)));
+    skipped_cus(1016, 0, 6, 1);
+    expect_bins("Init:154 C2:0 C6:1 C10:0 T1 End:1");
+
+    slice.pic_width  = PicDimWidth'(64);
+    slice.pic_height = PicDimWidth'(64);
+    send(RecordWidth'(slice));
+    send(RecordWidth'(base_ctu(256, 0, EndSliceSegment)));
+    skipped_cus(0, 0, 6, 1);
+    expect_error($sformatf("%0d at 256,0", ErrorCtu));
+    send(RecordWidth'(slice));
+    send(RecordWidth'(base_ctu(0, 256, EndSliceSegment)));
+    skipped_cus(0, 0, 6, 1);
+    expect_error($sformatf("%0d at 0,256", ErrorCtu));
+  endtask
+
   // every record error kind, each in a slice of its own
   task automatic error_slices;
     slice_record_t slice;
@@ -1318,6 +1367,10 @@ module alt_cabac_syntax_tb;
     error_slices();
     wait_idle();
     check_and_clear("second");
+
+    wide_picture();
+    wait_idle();
+    check_and_clear("picture edge");
 
     disabled_coder();
     wait_idle();
