@@ -14,11 +14,12 @@ module alt_cabac_syntax_ctu_check
 );
 
   localparam int unsigned UnitWidth = PicDimWidth - 3;
+  localparam int unsigned OriginWidth = CtbAddrWidth + 3;
 
   logic [2:0] unit_shift;
   logic [UnitWidth-1:0] ctb_units;
-  logic [UnitWidth-1:0] origin_x;
-  logic [UnitWidth-1:0] origin_y;
+  logic [OriginWidth-1:0] origin_x;
+  logic [OriginWidth-1:0] origin_y;
   logic [UnitWidth-1:0] picture_width_units;
   logic [UnitWidth-1:0] picture_height_units;
   logic [UnitWidth-1:0] remaining_x;
@@ -40,13 +41,15 @@ module alt_cabac_syntax_ctu_check
 
   assign unit_shift = slice.log2_ctb_size - 3'd3;
   assign ctb_units = UnitWidth'(1'b1) << unit_shift;
-  assign origin_x = UnitWidth'(ctu.ctb_x) << unit_shift;
-  assign origin_y = UnitWidth'(ctu.ctb_y) << unit_shift;
+  // a CTB address of up to 511 is 4,088 units at CTBs of 64, past the picture's 11 bits
+  assign origin_x = OriginWidth'(ctu.ctb_x) << unit_shift;
+  assign origin_y = OriginWidth'(ctu.ctb_y) << unit_shift;
   assign picture_width_units = UnitWidth'(slice.pic_width >> 3);
   assign picture_height_units = UnitWidth'(slice.pic_height >> 3);
-  assign outside = origin_x >= picture_width_units || origin_y >= picture_height_units;
-  assign remaining_x = picture_width_units - origin_x;
-  assign remaining_y = picture_height_units - origin_y;
+  assign outside = origin_x >= OriginWidth'(picture_width_units) ||
+      origin_y >= OriginWidth'(picture_height_units);
+  assign remaining_x = picture_width_units - UnitWidth'(origin_x);
+  assign remaining_y = picture_height_units - UnitWidth'(origin_y);
   assign width_units = 4'(remaining_x < ctb_units ? remaining_x : ctb_units);
   assign height_units = 4'(remaining_y < ctb_units ? remaining_y : ctb_units);
 

@@ -36,6 +36,8 @@ module alt_cabac_syntax_cu_check
   logic [2:0] rel_x;
   logic [MinCbPosWidth-1:0] ctb_x_units;
   logic [MinCbPosWidth-1:0] ctb_y_units;
+  logic [MinCbPosWidth:0] ctb_x_end;
+  logic [MinCbPosWidth:0] ctb_y_end;
   logic [6:0] cu_area;
   logic [6:0] cu_z;
   logic skipped_inside;
@@ -70,8 +72,11 @@ module alt_cabac_syntax_cu_check
   assign following_z = cu_z + cu_area;
   assign last_z = 7'(z_index(width_units - 4'd1, height_units - 4'd1));
 
-  assign position_error = cu.x < ctb_x_units || cu.x >= ctb_x_units + MinCbPosWidth'(ctb_units) ||
-      cu.y < ctb_y_units || cu.y >= ctb_y_units + MinCbPosWidth'(ctb_units) ||
+  // the CTB that ends at sample 8,192 ends at unit 1,024, one bit above a unit position
+  assign ctb_x_end = {1'b0, ctb_x_units} + (MinCbPosWidth + 1)'(ctb_units);
+  assign ctb_y_end = {1'b0, ctb_y_units} + (MinCbPosWidth + 1)'(ctb_units);
+  assign position_error = cu.x < ctb_x_units || {1'b0, cu.x} >= ctb_x_end ||
+      cu.y < ctb_y_units || {1'b0, cu.y} >= ctb_y_end ||
       cu.log2_cb_size < slice.log2_min_cb_size || cu.log2_cb_size > slice.log2_ctb_size ||
       (rel_x & 3'(cu_units - 4'd1)) != '0 || (rel_y & 3'(cu_units - 4'd1)) != '0 ||
       4'(rel_x) + cu_units > width_units || 4'(rel_y) + cu_units > height_units;
