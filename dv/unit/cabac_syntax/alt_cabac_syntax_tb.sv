@@ -1049,6 +1049,45 @@ module alt_cabac_syntax_tb;
     expect_error($sformatf("%0d at 0,256", ErrorCtu));
   endtask
 
+  // CTU records that the record order does not expect carry their own address, and an error
+  // while dropping carries that of the last CTU record accepted
+  task automatic unexpected_ctu;
+    slice_record_t slice;
+    ctu_record_t   ctu;
+    slice = base_slice(SliceP);
+    slice.max_num_merge_cand = 3'd2;
+    slice.pic_width = PicDimWidth'(32);
+    slice.pic_height = PicDimWidth'(32);
+    send(RecordWidth'(slice));
+    send(RecordWidth'(base_ctu(0, 0, EndNone)));
+    skipped_cus(0, 0, 3, 4);
+    ctu = base_ctu(1, 0, EndNone);
+    ctu.action = ActionContinue;
+    ctu.left_available = 1'b1;
+    send(RecordWidth'(ctu));
+    skipped_cus(2, 0, 3, 1);
+    ctu = base_ctu(1, 1, EndSliceSegment);
+    ctu.action = ActionContinue;
+    send(RecordWidth'(ctu));
+    expect_bins("Init:158 C2:1 C6:1 C10:0 C7:1 C10:0 C7:1 C10:0 C8:1 C10:0 T0");
+    expect_bins("C3:1 C7:1 C10:0 T1 End:3");
+    expect_error($sformatf("%0d at 1,1", ErrorRecord));
+
+    // a CTU record after the CTU that ended the slice segment
+    send(RecordWidth'(slice));
+    send(RecordWidth'(base_ctu(0, 0, EndSliceSegment)));
+    skipped_cus(0, 0, 3, 4);
+    send(RecordWidth'(base_ctu(1, 0, EndSliceSegment)));
+    expect_bins("Init:158 C2:1 C6:1 C10:0 C7:1 C10:0 C7:1 C10:0 C8:1 C10:0 T1 End:1");
+    expect_error($sformatf("%0d at 1,0", ErrorRecord));
+
+    // a dropped CTU record, then a slice record out of range
+    send(RecordWidth'(base_ctu(0, 1, EndSliceSegment)));
+    slice.bit_depth_luma = 4'd11;
+    send(RecordWidth'(slice));
+    expect_error($sformatf("%0d at 0,1", ErrorSlice));
+  endtask
+
   // every record error kind, each in a slice of its own
   task automatic error_slices;
     slice_record_t slice;
@@ -1371,6 +1410,10 @@ module alt_cabac_syntax_tb;
     wide_picture();
     wait_idle();
     check_and_clear("picture edge");
+
+    unexpected_ctu();
+    wait_idle();
+    check_and_clear("error address");
 
     disabled_coder();
     wait_idle();
