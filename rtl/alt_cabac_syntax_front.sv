@@ -438,8 +438,6 @@ module alt_cabac_syntax_front
           KindCtu: begin
             fail = ctu_error;
             fail_kind = ErrorCtu;
-            error_x_next = ctu_record.ctb_x;
-            error_y_next = ctu_record.ctb_y;
           end
           KindCu: begin
             fail = cu_result.error;
@@ -465,6 +463,15 @@ module alt_cabac_syntax_front
       end
     end
 
+    // Every CTU record gives the address of its own error and of later ones, also when it is
+    // out of order or dropped. Only a CTU that passes its checks uses it for its CUs.
+    if (consume && record_kind == KindCtu) begin
+      walk_next.ctb_x = ctu_record.ctb_x;
+      walk_next.ctb_y = ctu_record.ctb_y;
+      error_x_next = ctu_record.ctb_x;
+      error_y_next = ctu_record.ctb_y;
+    end
+
     // a slice record that ends the dropping starts a slice like any other
     if (consume && !fail && record_kind == KindSlice) begin
       slice_load = 1'b1;
@@ -482,8 +489,6 @@ module alt_cabac_syntax_front
           walk_next.first_of_slice = 1'b0;
           walk_next.first_of_substream = 1'b0;
           walk_next.substream_open = 1'b1;
-          walk_next.ctb_x = ctu_record.ctb_x;
-          walk_next.ctb_y = ctu_record.ctb_y;
           walk_next.left_available = ctu_record.left_available;
           walk_next.above_available = ctu_record.above_available;
           walk_next.width_units = ctu_width_units;
