@@ -175,11 +175,54 @@ module alt_cabac_syntax_tb;
     end
   end
 
-  // random backpressure on both outputs
+  // random backpressure on both outputs, or an output held
+  bit hold_packets = 1'b0;
+  bit hold_residual = 1'b0;
+
   always @(posedge clk) begin
-    syntax_packet_ready   <= ($urandom % 100) < ReadyPercent;
-    syntax_residual_ready <= ($urandom % 100) < ReadyPercent;
+    syntax_packet_ready   <= (($urandom % 100) < ReadyPercent) && !hold_packets;
+    syntax_residual_ready <= (($urandom % 100) < ReadyPercent) && !hold_residual;
   end
+
+  // edges of the last record accepted, abort and error, and the last CTU record accepted
+  localparam time Period = 10;
+  time accepted_at;
+  time abort_at;
+  time error_at;
+  int last_ctu_x;
+  int last_ctu_y;
+  ctu_record_t offered_ctu;
+
+  assign offered_ctu = ctu_record_t'(rec_data[$bits(ctu_record_t)-1:0]);
+
+  always @(posedge clk) begin
+    if (rst_n && rec_valid && rec_ready) begin
+      accepted_at = $time;
+      if (rec_data[3:0] == KindCtu) begin
+        last_ctu_x = int'(offered_ctu.ctb_x);
+        last_ctu_y = int'(offered_ctu.ctb_y);
+      end
+    end
+    if (rst_n && abort) begin
+      abort_at = $time;
+      if (rec_ready) begin
+        $display("FAIL a record can be accepted in the cycle of an abort");
+        failures++;
+      end
+    end
+    if (rst_n && error_valid) error_at = $time;
+  end
+
+  task automatic expect_capture(input string name, input time from, input int edges);
+    if (error_at <= from) begin
+      $display("FAIL %s not captured, expected %0d edges after it", name, edges);
+      failures++;
+    end else if (error_at != from + edges * Period) begin
+      $display("FAIL %s captured %0d edges after it, expected %0d", name,
+               (error_at - from) / Period, edges);
+      failures++;
+    end
+  endtask
 
   task automatic expect_tokens(ref string queue[$], input string text);
     string token;
@@ -1088,6 +1131,106 @@ module alt_cabac_syntax_tb;
     expect_error($sformatf("%0d at 0,1", ErrorSlice));
   endtask
 
+  // an abort while the bin stream is held is captured two edges after it is sampled
+  task automatic abort_stalled;
+    slice_record_t slice;
+    ctu_record_t   ctu;
+    int unsigned   seen;
+    slice = base_slice(SliceP);
+    slice.max_num_merge_cand = 3'd2;
+    slice.pic_width = PicDimWidth'(64);
+    hold_packets = 1'b1;
+    back_to_back = 1'b1;
+    fork
+      begin
+        send(RecordWidth'(slice));
+        for (int x = 0; x < 4; x++) begin
+          ctu = base_ctu(x, 0, x == 3 ? EndSliceSegment : EndNone);
+          ctu.action = x == 0 ? ActionInit : ActionContinue;
+          ctu.left_available = x != 0;
+          send(RecordWidth'(ctu));
+          skipped_cus(2 * x, 0, 3, 4);
+        end
+      end
+      repeat (40) @(negedge clk);
+    join_any
+    disable fork;
+    rec_valid = 1'b0;
+    back_to_back = 1'b0;
+    abort = 1'b1;
+    @(negedge clk);
+    abort = 1'b0;
+    repeat (10) @(negedge clk);
+    expect_capture("abort with the bins held", abort_at, 2);
+    hold_packets = 1'b0;
+    wait_idle();
+    expect_error($sformatf("%0d at %0d,%0d", ErrorAbort, last_ctu_x, last_ctu_y));
+
+    // the bins before an abort depend on when it came, but the cut ends them
+    seen = seen_bins.size();
+    if (seen < 2 || seen_bins[seen-2] != "T1" || seen_bins[seen-1] != "End:3") begin
+      $display("FAIL the substream did not end with the cut of the abort");
+      failures++;
+    end
+    seen_bins.delete();
+  endtask
+
+  // a group error is captured two edges after its record is accepted, also while the record
+  // waits for room in the residual queue
+  task automatic error_stalled;
+    tu_record_t tu;
+    group_record_t group;
+    send(RecordWidth'(base_slice(SliceI)));
+    send(RecordWidth'(base_ctu(0, 0, EndSliceSegment)));
+    send(RecordWidth'(base_cu(0, 0, 4)));
+    tu = base_tu(0, 0, 4, 0);
+    tu.cbf_luma = 1'b1;
+    send(RecordWidth'(tu));
+    hold_residual = 1'b1;
+    group = base_group(3, 3);
+    group.level[0] = 16'd1;
+    send(RecordWidth'(group));
+    group = base_group(2, 3);
+    group.level[0] = 16'd1;
+    send(RecordWidth'(group));
+    send(RecordWidth'(group));
+    repeat (10) @(negedge clk);
+    expect_capture("group error with the residual queue full", accepted_at, 2);
+    hold_residual = 1'b0;
+    expect_bins("Init:30 C2:0 C16:1 B0 C17:0 C30:0 C34:0 C34:0 C33:1 Residual T1 End:3");
+    expect_command("First 3,3 size 4 c 0 scan 0 ts 0 sdh 0 tqb 0 tse 0");
+    expect_command("Next 2,3");
+    expect_command("Abort");
+    expect_error($sformatf("%0d at 0,0", ErrorGroup));
+  endtask
+
+  // Records accepted up to the edge before an abort is sampled are checked first. The error of
+  // a CU record accepted at that edge falls in the cycle of the abort and is the one reported.
+  task automatic abort_after_errors;
+    send(RecordWidth'(base_slice(SliceI)));
+    send(RecordWidth'(base_ctu(0, 0, EndSliceSegment)));
+    send(RecordWidth'(base_tu(0, 0, 4, 0)));
+    abort = 1'b1;
+    @(negedge clk);
+    abort = 1'b0;
+    repeat (5) @(negedge clk);
+    expect_capture("abort after a record error", abort_at, 2);
+    expect_bins("Init:30 T1 End:3");
+    expect_error($sformatf("%0d at 0,0", ErrorRecord));
+    expect_error($sformatf("%0d at 0,0", ErrorAbort));
+
+    send(RecordWidth'(base_slice(SliceI)));
+    send(RecordWidth'(base_ctu(0, 0, EndSliceSegment)));
+    send(RecordWidth'(base_cu(1, 0, 3)));
+    abort = 1'b1;
+    @(negedge clk);
+    abort = 1'b0;
+    repeat (5) @(negedge clk);
+    expect_capture("abort with a CU error", abort_at, 2);
+    expect_bins("Init:30 T1 End:3");
+    expect_error($sformatf("%0d at 0,0", ErrorCu));
+  endtask
+
   // every record error kind, each in a slice of its own
   task automatic error_slices;
     slice_record_t slice;
@@ -1414,6 +1557,12 @@ module alt_cabac_syntax_tb;
     unexpected_ctu();
     wait_idle();
     check_and_clear("error address");
+
+    abort_stalled();
+    error_stalled();
+    abort_after_errors();
+    wait_idle();
+    check_and_clear("abort");
 
     disabled_coder();
     wait_idle();
