@@ -92,7 +92,10 @@ module alt_cabac_syntax_front
   logic [HeldRecordWidth-1:0] held;
   logic queues_ready;
   logic ports_open;
+  logic check;
   logic consume;
+  logic reported;
+  logic held_failed;
   logic cu_prepare;
   logic cu_prepared;
   cu_result_t cu_result;
@@ -100,6 +103,9 @@ module alt_cabac_syntax_front
   slice_record_t slice;
   cu_state_t cu_state;
   logic abort_pending;
+  logic abort_capture;
+  logic [CtbAddrWidth-1:0] abort_x;
+  logic [CtbAddrWidth-1:0] abort_y;
 
   slice_record_t slice_record;
   ctu_record_t ctu_record;
@@ -110,12 +116,18 @@ module alt_cabac_syntax_front
   pu_record_t pu_record;
   record_kind_e record_kind;
 
+  logic abort_cut;
   logic abort_act;
+  logic step;
   logic update;
   logic slice_load;
   logic cu_load;
   logic neighbour_write;
   logic error_next;
+  logic error_report;
+  logic ctu_report;
+  logic item_valid_next;
+  logic residual_valid_next;
   error_kind_e error_kind_next;
   logic [CtbAddrWidth-1:0] error_x_next;
   logic [CtbAddrWidth-1:0] error_y_next;
@@ -194,13 +206,19 @@ module alt_cabac_syntax_front
   assign record_kind = record_kind_e'(held[3:0]);
 
   // A CU spends one cycle in the checks before it updates the walk, so that the z-order check
-  // and the above line read end in registers. A pending abort waits for the held record.
+  // and the above line read end in registers. The held record is checked, and its error or CTU
+  // end reported, in its first cycle after that, and it is consumed once both queues have room.
+  // The cut of a pending abort waits for the held record.
   assign queues_ready = front_item_ready && front_residual_ready;
   assign cu_prepare = held_valid && record_kind == KindCu && !cu_prepared;
-  assign consume = held_valid && queues_ready && !cu_prepare;
-  assign rec_ready = ports_open && coder_enable && !abort_pending && (!held_valid || consume);
-  assign abort_act = abort_pending && !held_valid && queues_ready;
-  assign update = consume || abort_act;
+  assign check = held_valid && !cu_prepare;
+  assign consume = check && queues_ready;
+  assign rec_ready = ports_open && coder_enable && !abort && !abort_pending &&
+      (!held_valid || consume);
+  assign abort_cut = abort_pending && !held_valid;
+  assign abort_act = abort_cut && queues_ready;
+  assign step = check || abort_cut;
+  assign update = step && queues_ready;
 
   alt_cabac_syntax_slice_check u_slice_check (
       .slice      (slice_record),
@@ -390,7 +408,7 @@ module alt_cabac_syntax_front
     cu_end = 1'b0;
     pcm_total = '0;
 
-    front_item_valid = 1'b0;
+    item_valid_next = 1'b0;
     front_item = '0;
     front_item.record = held[ItemRecordWidth-1:0];
     front_item.end_kind = walk.end_kind;
@@ -398,7 +416,7 @@ module alt_cabac_syntax_front
     front_item.store_dependent = walk.store_dependent;
     front_item.snapshot = walk.snapshot;
 
-    front_residual_valid = 1'b0;
+    residual_valid_next = 1'b0;
     front_residual = '0;
     front_residual.level = group_record.level;
     front_residual.xs = group_record.xs;
@@ -406,10 +424,10 @@ module alt_cabac_syntax_front
     front_residual.header = group_header;
     front_residual.first = group_first;
 
-    if (abort_act) begin
+    if (abort_cut) begin
       fail = 1'b1;
       fail_kind = ErrorAbort;
-    end else if (consume && walk.dropping) begin
+    end else if (check && walk.dropping) begin
       if (record_kind == KindSlice) begin
         if (slice_error) begin
           fail = 1'b1;
@@ -418,7 +436,7 @@ module alt_cabac_syntax_front
           walk_next.dropping = 1'b0;
         end
       end
-    end else if (consume) begin
+    end else if (check) begin
       case (walk.phase)
         PhaseSlice: if (record_kind != KindSlice) fail = 1'b1;
         PhaseCtu: if (record_kind != KindCtu) fail = 1'b1;
@@ -465,7 +483,7 @@ module alt_cabac_syntax_front
 
     // Every CTU record gives the address of its own error and of later ones, also when it is
     // out of order or dropped. Only a CTU that passes its checks uses it for its CUs.
-    if (consume && record_kind == KindCtu) begin
+    if (check && record_kind == KindCtu) begin
       walk_next.ctb_x = ctu_record.ctb_x;
       walk_next.ctb_y = ctu_record.ctb_y;
       error_x_next = ctu_record.ctb_x;
@@ -473,16 +491,16 @@ module alt_cabac_syntax_front
     end
 
     // a slice record that ends the dropping starts a slice like any other
-    if (consume && !fail && record_kind == KindSlice) begin
-      slice_load = 1'b1;
+    if (check && !fail && record_kind == KindSlice) begin
+      slice_load = consume;
       walk_next.phase = PhaseCtu;
       walk_next.first_of_slice = 1'b1;
       walk_next.first_of_substream = 1'b1;
-      front_item_valid = 1'b1;
+      item_valid_next = 1'b1;
       front_item.kind = ItemSlice;
     end
 
-    if (consume && !fail && !walk.dropping) begin
+    if (check && !fail && !walk.dropping) begin
       case (record_kind)
         KindCtu: begin
           walk_next.phase = PhaseCu;
@@ -498,18 +516,18 @@ module alt_cabac_syntax_front
           walk_next.store_dependent = ctu_record.store_dependent;
           walk_next.snapshot = ctu_record.snapshot;
           walk_next.next_cu_z = '0;
-          front_item_valid = 1'b1;
+          item_valid_next = 1'b1;
           front_item.kind = ItemCtu;
         end
         KindCu: begin
-          cu_load = 1'b1;
-          neighbour_write = 1'b1;
+          cu_load = consume;
+          neighbour_write = consume;
           walk_next.next_cu_z = cu_result.following_z;
           if ((cu_result.state.rel_x & qp_group_mask) == '0 &&
               (cu_result.state.rel_y & qp_group_mask) == '0) begin
             walk_next.qp_coded = 1'b0;
           end
-          front_item_valid = 1'b1;
+          item_valid_next = 1'b1;
           front_item.kind = ItemCu;
           front_item.info = ItemInfoWidth'(cu_result.info);
           pcm_total = 7'(1) << (2 * cu_record.log2_cb_size - 3'd4);
@@ -535,15 +553,15 @@ module alt_cabac_syntax_front
         KindPcm: begin
           walk_next.pcm_left = walk.pcm_left - 1'b1;
           if (walk.pcm_luma_left != '0) walk_next.pcm_luma_left = walk.pcm_luma_left - 1'b1;
-          front_item_valid = 1'b1;
+          item_valid_next = 1'b1;
           front_item.kind = ItemPcm;
           front_item.info = ItemInfoWidth'({walk.pcm_left == 7'd1, 4'd0, pcm_depth});
           cu_end = walk.pcm_left == 7'd1;
         end
         KindPu: begin
-          front_item_valid = 1'b1;
-          front_item.kind  = ItemPu;
-          front_item.info  = ItemInfoWidth'(walk.pu_info);
+          item_valid_next = 1'b1;
+          front_item.kind = ItemPu;
+          front_item.info = ItemInfoWidth'(walk.pu_info);
           if (walk.pu_tree) begin
             walk_next.phase = PhaseTu;
           end else begin
@@ -561,7 +579,7 @@ module alt_cabac_syntax_front
           walk_next.chroma_header = tu_chroma_header;
           walk_next.transform_skip = tu_record.transform_skip;
           walk_next.block_open = 1'b0;
-          front_item_valid = 1'b1;
+          item_valid_next = 1'b1;
           front_item.kind = ItemTu;
           front_item.info = ItemInfoWidth'(tu_info);
           if (tu_blocks != '0) begin
@@ -571,13 +589,13 @@ module alt_cabac_syntax_front
           end
         end
         KindGroup: begin
-          front_residual_valid = 1'b1;
+          residual_valid_next = 1'b1;
           walk_next.block_open = !group_last;
           walk_next.block_header = group_header;
           walk_next.block_position = group_position;
           if (group_first) begin
-            front_item_valid = 1'b1;
-            front_item.kind  = ItemToken;
+            item_valid_next = 1'b1;
+            front_item.kind = ItemToken;
           end
           if (group_last) begin
             walk_next.blocks_pending[group_component] = 1'b0;
@@ -597,9 +615,9 @@ module alt_cabac_syntax_front
       if (record_kind == KindCu ? cu_result.state.completes_ctu : cu_state.completes_ctu) begin
         ctu_done_next   = 1'b1;
         front_item.tail = 1'b1;
-        if (!front_item_valid) begin
-          front_item_valid = 1'b1;
-          front_item.kind  = ItemTail;
+        if (!item_valid_next) begin
+          item_valid_next = 1'b1;
+          front_item.kind = ItemTail;
         end
         walk_next.phase = walk.end_kind == EndSliceSegment ? PhaseSlice : PhaseCtu;
         walk_next.substream_open = walk.end_kind == EndNone;
@@ -615,14 +633,17 @@ module alt_cabac_syntax_front
       walk_next.phase = PhaseSlice;
       walk_next.substream_open = 1'b0;
       walk_next.block_open = 1'b0;
-      front_item_valid = walk.substream_open;
+      item_valid_next = walk.substream_open;
       front_item.kind = ItemError;
       front_item.tail = 1'b0;
       front_item.info = ItemInfoWidth'({walk.phase == PhasePcm, walk.substream_open});
-      front_residual_valid = walk.block_open;
+      residual_valid_next = walk.block_open;
       front_residual = '0;
       front_residual.abort = 1'b1;
     end
+
+    front_item_valid = item_valid_next && update;
+    front_residual_valid = residual_valid_next && update;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -649,11 +670,33 @@ module alt_cabac_syntax_front
     end
   end
 
+  // A record's error and CTU end are reported once, in its first cycle of checks, whether its
+  // queues have room or not. The failed record then waits for room to cut the substream.
+  assign error_report = check && error_next && !reported;
+  assign ctu_report   = check && ctu_done_next && !reported;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reported <= 1'b0;
+      held_failed <= 1'b0;
+    end else begin
+      reported <= check && !consume;
+      held_failed <= check && error_next && !consume;
+    end
+  end
+
+  // The abort is captured a cycle after it is sampled, so the error of a CU record accepted
+  // just before it comes first. An error reported in the same cycle takes its place.
+  assign abort_x = held_valid && record_kind == KindCtu ? ctu_record.ctb_x : walk.ctb_x;
+  assign abort_y = held_valid && record_kind == KindCtu ? ctu_record.ctb_y : walk.ctb_y;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       abort_pending <= 1'b0;
+      abort_capture <= 1'b0;
     end else begin
       abort_pending <= abort || (abort_pending && !abort_act);
+      abort_capture <= abort;
     end
   end
 
@@ -665,17 +708,21 @@ module alt_cabac_syntax_front
       error_ctb_y <= '0;
       ctu_done <= 1'b0;
     end else begin
-      error_valid <= update && error_next;
-      ctu_done <= update && ctu_done_next;
-      if (update && error_next) begin
+      error_valid <= error_report || abort_capture;
+      ctu_done <= ctu_report;
+      if (error_report) begin
         error_kind  <= error_kind_next;
         error_ctb_x <= error_x_next;
         error_ctb_y <= error_y_next;
+      end else if (abort_capture) begin
+        error_kind  <= ErrorAbort;
+        error_ctb_x <= abort_x;
+        error_ctb_y <= abort_y;
       end
     end
   end
 
-  assign dropping   = walk.dropping;
+  assign dropping   = walk.dropping || held_failed || abort_pending;
   assign front_idle = !abort_pending && !held_valid;
 
 endmodule

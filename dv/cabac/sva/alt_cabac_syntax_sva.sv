@@ -7,6 +7,7 @@ module alt_cabac_syntax_sva
     input logic                     rec_ready,
     input logic              [ 3:0] rec_data,
     input logic                     coder_enable,
+    input logic                     abort,
     input logic                     syntax_packet_valid,
     input logic                     syntax_packet_ready,
     input bin_packet_t              syntax_packet,
@@ -229,6 +230,22 @@ module alt_cabac_syntax_sva
     $error("%m failed");
   end
 
+  // an abort is captured two cycles after it arrives, whatever the backpressure, and no record
+  // is taken from then until its cut
+  a_abort_captured :
+  assert property (abort |-> ##2 error_valid)
+  else begin
+    failures++;
+    $error("%m failed");
+  end
+
+  a_abort_holds_records :
+  assert property (abort |-> !rec_ready)
+  else begin
+    failures++;
+    $error("%m failed");
+  end
+
   a_error_kind :
   assert property (error_valid |-> error_kind != ErrorNone)
   else begin
@@ -281,6 +298,7 @@ bind alt_cabac_syntax alt_cabac_syntax_sva u_syntax_sva (
     .rec_ready            (rec_ready),
     .rec_data             (rec_data[3:0]),
     .coder_enable         (coder_enable),
+    .abort                (abort),
     .syntax_packet_valid  (syntax_packet_valid),
     .syntax_packet_ready  (syntax_packet_ready),
     .syntax_packet        (syntax_packet),
