@@ -99,6 +99,23 @@ already taken, and then puts the terminate bin and the ``PacketEnd`` of the
 erroneous substream into its own queue. The merge therefore cuts the bin
 stream at the error's place in record order, whatever the backpressure.
 
+The error of a record, and the end of a CTU that its record completes, are
+reported to the register unit in the record's first cycle of checks, also
+when the work queue or the residual queue is full. The record is then held
+until both queues have room, and only its cut or its work item waits. A
+CTU record loads its address into the record walk whether it passes its
+checks, fails or is dropped, so every later error carries the address of
+the last CTU record accepted.
+
+The abort pulse from the register unit is captured one cycle after it
+arrives, as an error with the address of the last CTU record accepted (the
+held record, when it is a CTU record). No record is accepted from the cycle
+of the pulse until the cut, which waits for the held record to be consumed
+and for room in both queues and then closes the substream as an error does.
+The one-cycle delay lets the error of a CU record accepted just before the
+pulse be reported no later than the abort. When both fall in the same cycle
+the record's error is reported and the abort adds nothing to it.
+
 Context unit
 ------------
 
