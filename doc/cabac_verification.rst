@@ -720,7 +720,8 @@ Results
 -------
 
 ``make test-cabac`` and the re-anchored mutants below were run on the coder's
-RTL of commit 82e3991 with the testbench of this document.
+RTL of commit 82e3991 with the testbench of this document, before the three
+tests of the second item below were added.
 ``make coverage-cabac``, ``make test-cabac-target-throughput-long`` and the
 mutants of the unit tests were run on the RTL of commit 0d17dd3, with the
 testbench before the exact checks of an error capture at the edge of its clear
@@ -735,6 +736,14 @@ clear, record kind and estimator corner tests were added.
   blocks (cabac_residual) and one record per cycle at every TU size
   (cabac_estimate_throughput). The target took 7 minutes 26 seconds with two
   jobs, the reference streams encoded and parsed in the run.
+* ``make test-cabac`` with the three added tests, on the RTL of commit 6e00360:
+  all 92 tests pass, in 2 minutes 29 seconds with four jobs. On the RTL
+  before its fixes of the last CTB column of a picture 8,192 wide, the address
+  of a CTU record's error and the abort capture, the three tests failed, and so
+  did ``cabac_record_kinds`` once the model gave an unexpected CTU record its
+  own address. The parser's re-encoder and its decode-back reproduced the
+  model's substreams of the four slices of ``cabac_wide_picture``, written
+  with ``--write``.
 * ``make coverage-cabac``: passes with the figures under Coverage. Its 27 runs
   pass, and the target took 7 minutes with two jobs, most of it to build the
   models.
