@@ -149,10 +149,14 @@ Checks
   captured at or after the clear's edge, because an error captured at that
   edge is the first one after the clear. An abort is captured at one of the
   four edges after its write, so only a clear at the second to fourth of them
-  may find it or not. When IRQ_STATUS.ERROR reads 0, ERROR_INFO must read 0.
-  BIN_COUNT is not checked after a clear written in traffic, because the model
-  counts bins when their records are accepted and the design when it codes
-  them.
+  may find it or not. A read returns what its register held before the edge
+  that completes it, so a read of ERROR_INFO or IRQ_STATUS that completes at
+  the fifth edge after the write must show the abort, and
+  ``cabac_abort_capture`` times its first read to that edge, reading each
+  register first in turn. When IRQ_STATUS.ERROR reads 0, ERROR_INFO must read
+  0. BIN_COUNT is not checked after a clear written in traffic, because the
+  model counts bins when their records are accepted and the design when it
+  codes them.
 * While ``rst_n`` is low and for two cycles after it rises, ``apb_pready``,
   ``rec_ready``, ``est_req_ready``, ``out_valid``, ``rep_valid`` and
   ``est_res_valid`` are low, and an APB access started in the cycle that
@@ -287,7 +291,8 @@ Option                 Meaning
 ``--records``          record file of the ``file`` and ``stream_throughput`` tests
 ``--output``           file that the ``file`` test writes with the design's substreams and
                        reports, in the record file format, for decoding back
-``--write``            record file that ``write_file`` writes from generated slices
+``--write``            record file that ``write_file`` writes from generated slices, and
+                       ``wide_picture`` from its own records, with the model's substreams
 ``--target``           limit of a throughput test
 ``--max-cycles``       watchdog limit
 ``--idle-limit``       cycles without a transfer after which the watchdog fails the run
@@ -345,6 +350,16 @@ cabac_error_clear              IRQ_STATUS.ERROR written at each of twelve offset
 cabac_record_kinds             a record of an unexpected kind after each kind of record, between
                                an inter NxN CU and its PU record and after a slice, and an
                                invalid slice record while dropping
+cabac_wide_picture             one-row P slices of skipped CUs 8,192 wide at CTB 16, 32 and 64,
+                               and 8,136 wide at CTB 64, which must code without an error
+cabac_error_ctu_address        a CTU record as the first record after each of two resets, where
+                               a CU, TU or PU record is due, and after the end of a slice
+                               segment, and one with action continue after a slice record, each
+                               reported in ERROR_INFO at its own CTB
+cabac_abort_capture            ABORT written in dense I slices of 64x64 with a third of the
+                               records accepted and the coder busy, without backpressure and
+                               with ``out_ready`` low from 200 cycles before the write to 600
+                               after, then a slice that must match the model
 cabac_est_random               residual requests of every size and component, syntax requests
 cabac_est_snapshot             requests in flight while CTUs take snapshots
 cabac_est_errors               every kind of malformed request, each followed by valid ones
@@ -707,7 +722,8 @@ Results
 -------
 
 ``make test-cabac`` and the re-anchored mutants below were run on the coder's
-RTL of commit 82e3991 with the testbench of this document.
+RTL of commit 82e3991 with the testbench of this document, before the three
+tests of the second item below were added.
 ``make coverage-cabac``, ``make test-cabac-target-throughput-long`` and the
 mutants of the unit tests were run on the RTL of commit 0d17dd3, with the
 testbench before the exact checks of an error capture at the edge of its clear
@@ -722,6 +738,14 @@ clear, record kind and estimator corner tests were added.
   blocks (cabac_residual) and one record per cycle at every TU size
   (cabac_estimate_throughput). The target took 7 minutes 26 seconds with two
   jobs, the reference streams encoded and parsed in the run.
+* ``make test-cabac`` with the three added tests, on the RTL of commit 6e00360:
+  all 92 tests pass, in 2 minutes 29 seconds with four jobs. On the RTL
+  before its fixes of the last CTB column of a picture 8,192 wide, the address
+  of a CTU record's error and the abort capture, the three tests failed, and so
+  did ``cabac_record_kinds`` once the model gave an unexpected CTU record its
+  own address. The parser's re-encoder and its decode-back reproduced the
+  model's substreams of the four slices of ``cabac_wide_picture``, written
+  with ``--write``.
 * ``make coverage-cabac``: passes with the figures under Coverage. Its 27 runs
   pass, and the target took 7 minutes with two jobs, most of it to build the
   models.
