@@ -154,7 +154,7 @@ void Harness::reset_expectations() {
   errors_racing_ = 0;
   write_pending_ = false;
   error_edges_.clear();
-  ctu_cycles_.clear();
+  ctu_edges_.clear();
   ctus_late_ = 0;
   counter_clear_covers_.clear();
   error_clear_covers_.clear();
@@ -266,10 +266,11 @@ void Harness::observe() {
       last_record_cycle = cycle_;
       const uint64_t ctus_before = model_.ctus;
       model_.accept(word);
-      if (model_.ctus != ctus_before) ctu_cycles_.push_back(cycle_);
-      while (ctu_cycles_.size() > 64) ctu_cycles_.pop_front();
-      const uint64_t captured =
-          cycle_ + (cabac::kind_of(word) == cabac::kKindCu ? kCuErrorDelay : kErrorDelay);
+      const bool cu_record = cabac::kind_of(word) == cabac::kKindCu;
+      if (model_.ctus != ctus_before)
+        ctu_edges_.push_back({cycle_, cycle_ + (cu_record ? kCuCtuCountDelay : kCtuCountDelay)});
+      while (ctu_edges_.size() > 64) ctu_edges_.pop_front();
+      const uint64_t captured = cycle_ + (cu_record ? kCuErrorDelay : kErrorDelay);
       error_edges_.resize(model_.errors.size(), {captured, captured});
       last_progress_ = cycle_;
     }
@@ -495,12 +496,12 @@ void Harness::note_write(const ApbRequest& request) {
   if (request.address == reg::kCounterClear) {
     bins_base_ = model_.bins.total();
     ctus_base_ = model_.ctus;
-    ctus_late_ = size_t(std::count_if(ctu_cycles_.begin(), ctu_cycles_.end(), [&](uint64_t accepted) {
-      return accepted <= edge && accepted + kCtuCountDelay > edge;
+    ctus_late_ = size_t(std::count_if(ctu_edges_.begin(), ctu_edges_.end(), [&](const auto& ctu) {
+      return ctu.first <= edge && ctu.second > edge;
     }));
     counter_clear_covers_.clear();
-    for (uint64_t accepted : ctu_cycles_) {
-      const uint64_t counted = accepted + kCtuCountDelay;
+    for (const auto& ctu : ctu_edges_) {
+      const uint64_t counted = ctu.second;
       if (edge + 1 == counted) counter_clear_covers_.push_back("counter clear one cycle before a CTU count");
       if (edge == counted) counter_clear_covers_.push_back("counter clear at a CTU count");
       if (edge == counted + 1) counter_clear_covers_.push_back("counter clear one cycle after a CTU count");

@@ -47,6 +47,7 @@ constexpr uint32_t kIrqEstimateError = 1u << 2;
 // interface gives them. A counter event at the edge of a clear is lost, and an error captured at
 // the edge of a clear of IRQ_STATUS.ERROR is kept as the first error after it.
 constexpr uint64_t kCtuCountDelay = 2;
+constexpr uint64_t kCuCtuCountDelay = 3;
 constexpr uint64_t kErrorDelay = 2;
 constexpr uint64_t kCuErrorDelay = 3;
 
@@ -307,7 +308,8 @@ class Harness {
   size_t errors_racing_ = 0;
   // first and last edge at which each error of the model can be captured
   std::vector<std::pair<uint64_t, uint64_t>> error_edges_;
-  std::deque<uint64_t> ctu_cycles_;
+  // acceptance and count edges of the last CTUs
+  std::deque<std::pair<uint64_t, uint64_t>> ctu_edges_;
   size_t ctus_late_ = 0;
   // boundary cases of the last clear, counted once a check reads the registers after it
   std::vector<std::string> counter_clear_covers_;
