@@ -605,19 +605,23 @@ from an error or an abort until the next slice record is accepted.
 
 A CTU is counted two cycles after its last record is accepted, or three when
 that record is a CU record, and an error is captured two cycles after its
-record is accepted, or three for an error found in a CU record, so a clear
-that completes in that window does not see it. An abort is captured within four
-cycles of the write that sets ABORT, and whether a clear in that window sees
-it is free. An IRQ_STATUS bit whose event falls in the cycle of its clear
+record is accepted, or three for an error found in a CU record, whatever the
+backpressure, so a clear that completes in that window does not see it. An
+abort is captured within four cycles of the write that sets ABORT, whatever the
+backpressure, and whether a clear in that window sees it is free. The errors of
+the records accepted up to that write are captured before the abort, except
+that of a CU record accepted at the edge of the write, which is captured in the
+same cycle as the abort and is the one that ERROR_INFO takes. An IRQ_STATUS bit whose event falls in the cycle of its clear
 stays set, and an error in the cycle of a clear of IRQ_STATUS.ERROR is
 captured in ERROR_INFO as the first error after that clear.
 
 ERROR_INFO captures the kind and the CTB address of the first error after it
 was last cleared, and is cleared when IRQ_STATUS.ERROR is written with 1. Its
 CTB address is that of the erroneous record when it is a CTU record, and that
-of the last CTU record accepted otherwise. IRQ_STATUS.ERROR is set
-by every error and abort, SLICE_DONE by every transferred report with
-``rep_end_slice``, and ESTIMATE_ERROR by every result with ``est_res_error``.
+of the last CTU record accepted otherwise, a dropped one included.
+IRQ_STATUS.ERROR is set by every error and abort, SLICE_DONE by every
+transferred report with ``rep_end_slice``, and ESTIMATE_ERROR by every result
+with ``est_res_error``.
 
 Errors
 ------
@@ -685,11 +689,15 @@ An error in a PCM CU's samples ends the PCM samples, starts the arithmetic
 coder afresh and then codes the terminate bin and the flush, so the
 substream ends as after any other error.
 
-An abort acts as an error on the next record boundary, with the CTB address
-of the CTU in progress. The bytes of a substream that was cut by an error or an
-abort are not a valid slice segment. The bytes coded for the records before a
-record error follow from this specification and are compared with the model,
-but those before an abort depend on when it was written and are not.
+An abort cuts the substream as an error does, once the records accepted up to
+the write that sets ABORT have been checked and coded. Its CTB address is that
+of the last CTU record accepted up to the write. No record is accepted from
+the cycle after that write until the cut, and the records after the cut are
+dropped up to the next slice record. The bytes of a substream that was cut by
+an error or an abort are not a valid slice segment. The bytes coded for the
+records before a record error follow from this specification and are compared
+with the model, but those before an abort depend on when it was written and
+are not.
 
 Once a segment has been cut, the upstream sends no further segment of that
 slice, so the next slice record that it sends starts an independent slice. A
