@@ -550,10 +550,10 @@ M051   estimate   datapath   alt_cabac_estimate_residual.sv:203      const_bit  
 M052   estimate   datapath   alt_cabac_estimate_residual.sv:102      eq_ne       cabac_estimate_throughput
 M053   estimate   datapath   alt_cabac_estimate_residual.sv:259      add_sub     cabac_estimate_throughput
 M054   estimate   datapath   alt_cabac_estimate_syntax.sv:223        const_bit   cabac_estimate_reset_malformed
-M055   syntax     control    alt_cabac_syntax_front.sv:414           invert      cabac_syntax
+M055   syntax     control    alt_cabac_syntax_front.sv:432           invert      cabac_syntax
 M056   syntax     control    alt_cabac_syntax_neighbour.sv:59        and_or      cabac_syntax_ready
 M057   syntax     control    alt_cabac_syntax_pu_bins.sv:42          add_sub     cabac_syntax
-M058   syntax     control    alt_cabac_syntax_front.sv:387           const_bit   cabac_syntax
+M058   syntax     control    alt_cabac_syntax_front.sv:405           const_bit   cabac_syntax
 M059   syntax     datapath   alt_cabac_syntax_emit.sv:228            eq_ne       cabac_syntax_stall
 M060   syntax     datapath   alt_cabac_syntax_tu_check.sv:126        eq_ne       cabac_syntax_ready
 M061   syntax     datapath   alt_cabac_syntax_pair.sv:61             const_bit   cabac_syntax
