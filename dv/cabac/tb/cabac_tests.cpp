@@ -954,15 +954,16 @@ void test_abort_capture(Harness& h) {
              " edges after the write");
     }
 
-    // the abort names a CTU whose record was accepted
+    // the abort names the last CTU record accepted before the write
     const uint32_t info = h.read(reg::kErrorInfo);
-    bool known = false;
+    uint32_t want = kErrorAbort;
     for (size_t i = 0; i < accepted; ++i) {
       if (kind_of(records[i]) != kKindCtu) continue;
       const CtuRecord c = CtuRecord::unpack(records[i]);
-      known = known || info == (uint32_t(kErrorAbort) | uint32_t(c.ctb_x) << 4 | uint32_t(c.ctb_y) << 16);
+      want = uint32_t(kErrorAbort) | uint32_t(c.ctb_x) << 4 | uint32_t(c.ctb_y) << 16;
     }
-    h.check(known, name + ": ERROR_INFO " + hex(info) + " names no CTU of the cut slice");
+    h.check(info == want, name + ": ERROR_INFO " + hex(info) + ", expected " + hex(want) +
+                              " at the last CTU record accepted");
 
     while (stalled && h.now() < written + 600) h.cycle();
     h.set_output(100, 0);
