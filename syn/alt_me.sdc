@@ -20,7 +20,7 @@ set_output_delay -clock clk -reference_pin $reference_pin -max 625 $data_outputs
 # One file serves both corners, so each minimum delay is the bound over the two. A neighbouring
 # register launches no earlier than the fastest clock-to-output delay of the library's flops
 # (32.2 ps at the fast corner, at the tables' least clock slew and load), and captures with a
-# hold time of up to 36.8 ps (the slow corner, at a clock slew of 60 ps, which the layout check
+# hold time of up to 36.7 ps (the slow corner, at a clock slew of 60 ps, which the layout check
 # holds every tree to, and the tables' least data slew).
 set_input_delay -clock clk -reference_pin $reference_pin -min 32 $data_inputs
 set_output_delay -clock clk -reference_pin $reference_pin -min -37 $data_outputs
