@@ -35,9 +35,12 @@ export MACRO_PLACE_HALO = 6 6
 export GDS_ALLOW_EMPTY = fake.*
 
 # The macro placer leaves pockets of rows between the staggered macros of the 64x64 window
-# store that no metal 5 strap of the supply grid reaches, so rows keep 4 um from its macros.
+# store that no metal 5 strap of the supply grid reaches, so rows keep 4 um above and below its
+# macros. Beside them rows keep 2 um, because the macros' clock pins face lanes of about 6 um
+# between macro columns, which a gap of 4 um left without rows and with clock buffers up to
+# 60 um from the pins.
 ifneq ($(filter win_store64,$(notdir $(WORK_HOME))),)
-export MACRO_ROWS_HALO_X = 4
+export MACRO_ROWS_HALO_X = 2
 export MACRO_ROWS_HALO_Y = 4
 endif
 
