@@ -86,14 +86,6 @@ unit it is the output of the block's reset synchronizer, a register on
 ``clk``, so each unit's layout signs off the release of its reset. At the
 block's port it reaches only the synchronizer.
 
-Until the release, the port delays counted from the ideal clock, with a
-minimum input delay of 60 ps and a minimum output delay of -20 ps, and
-``rst_n`` was a false path. After clock tree synthesis a unit's registers are
-clocked one insertion delay later than that ideal clock, while the
-neighbouring unit that launches an input sits on the same tree, so hold
-repair padded every input bit. The layout tables give the hold buffers of
-each unit under both constraint files.
-
 Units
 -----
 
@@ -266,104 +258,101 @@ from a block input or to a block output counts in the whole top's figures
 only. ``top/paths.rpt`` holds the five latest and five earliest paths at each
 corner. Units that gave no model are listed as left out.
 
-The coder was timed this way from the layouts of its eight units on the RTL
-of commit ``ab8f28f`` (see Layout under CABAC coder), by ``make timing-top
-TIMING_SHELL=cabac_shell TIMING_LAYOUTS=DIR`` with ``TIMING_UNITS`` naming
-the eight units and their layout folders in ``DIR``. The synthesized shell
-was built on ``ab8f28f`` (``TIMING_SHELL_FROM=synthesis``). The routed shell
-is the layout of ``make pnr-cabac_shell`` (see Layout under CABAC coder),
-whose shell module (``alt_cabac_top``) is that of ``ab8f28f``. The whole
-layout on ``ab8f28f`` was timed in the same run (``TIMING_WHOLE``). Slack is
-in ps.
+The coder is timed this way from the layouts of its eight units on the RTL of
+commit ``cbcc236`` (see Layout under CABAC coder), by ``make
+timing-top TIMING_SHELL=cabac_shell TIMING_LAYOUTS=DIR`` with
+``TIMING_UNITS`` naming the eight units and their layout folders in ``DIR``.
+The synthesized shell (``TIMING_SHELL_FROM=synthesis``), the routed shell of
+``make pnr-cabac_shell`` and the whole layout (``TIMING_WHOLE``) are of the
+same commit. Slack is in ps.
 
-===================================================  ===========  ===========  ===========
-Path                                                 Models,      Models,      Whole
-                                                     synthesized  routed       layout
-                                                     shell        shell
-===================================================  ===========  ===========  ===========
-Worst setup between units, WC                             -202.7       -202.7        172.2
-Worst hold between units, WC                                19.5         34.3         74.6
-Worst setup between units, BC                              985.2        985.2      1,173.0
-Worst hold between units, BC                               -18.4         -0.8         33.6
-Out of the arithmetic coder (into the register            -202.7       -202.7        243.2
-unit's bin count), WC setup
-Out of the packer (into the same counter), WC setup        -20.6        -20.6        488.5
-Into the arithmetic coder (from the context                436.7        436.7        172.2
-unit), WC setup
-Whole top, WC setup                                       -202.7       -202.7        172.2
-Whole top, WC hold                                        -144.8        -58.4         27.0
-Whole top, BC hold                                         -82.4        -28.1         22.2
-===================================================  ===========  ===========  ===========
+=====================================  ===========  ===========  ===========
+Path                                   Models,      Models,      Whole
+                                       synthesized  routed       layout
+                                       shell        shell
+=====================================  ===========  ===========  ===========
+Worst setup between units, WC               -281.9       -281.9        272.6
+Worst hold between units, WC                  14.3         35.0         77.0
+Worst setup between units, BC                948.3        948.3      1,213.6
+Worst hold between units, BC                 -20.2         -1.2         28.4
+Out of the arithmetic coder, WC setup       -281.9       -281.9        296.7
+Out of the packer, WC setup                  -41.3        -41.3        569.6
+Into the arithmetic coder, WC setup          450.9        450.9        272.6
+Whole top, WC setup                         -281.9       -281.9        263.0
+Whole top, WC hold                          -152.8        -66.2         30.6
+Whole top, BC hold                           -87.2        -32.9         23.2
+=====================================  ===========  ===========  ===========
 
 The models find a setup failure that the whole layout does not have. The
-arithmetic coder's bin count (``bin_count``) leaves its unit 1,190 ps after
-the clock at the slow corner and needs 1,095 ps inside the register unit, so
-the pair misses by 203 ps, although each unit meets its own budgets. The
-whole layout times the same path, from ``bc_op_q`` to ``bin_count_q``, with
-243 ps to spare, because there the placer and the sizer work on both halves
-of the path at once. The packer's ready (``bac_chunk_ready``) into the same
-counter misses by 21 ps. The models are also optimistic where the wire
-between units is long: the context unit's packet into the arithmetic coder
-has 437 ps by the models, which count no wire and no tree at the top, and
-172 ps in the whole layout, where the path into the range update
-(``range_q``) is the coder's latest.
+arithmetic coder's bin count (``bin_count``) leaves its unit 1,222.9 ps after
+the clock at the slow corner and is required by 941.1 ps inside the register
+unit, so the pair misses by 281.9 ps, although each unit meets its own
+budgets. The whole layout times the same path, from ``bc_op_q`` to
+``bin_count_q``, with 296.7 ps to spare, because there the placer and the
+sizer work on both halves of the path at once. The packer's ready
+(``bac_chunk_ready``) into the same counter misses by 41.3 ps. The models are
+also optimistic where the wire between units is long: the context unit's
+packet into the arithmetic coder has 450.9 ps by the models, which count no
+wire and no tree at the top, and 272.6 ps in the whole layout, where the path
+from ``out_packet_q`` into the range update (``range_q``) is the worst between
+units.
 
 Hold depends on the clock trees, which the models do not balance. With the
 synthesized shell its registers have no tree while every unit brings its own
-(32 to 229 ps at the slow corner), so a path from a shell register into a
-unit misses hold by up to 18 ps at the fast corner. With the routed shell the
-worst between units is 1 ps short, from the merge unit's packet into the
-context unit, whose trees of 32 and 152 ps no tree at the top balances. The
-whole top's worst hold is a block input that goes straight into a unit's
-registers (``est_req_data`` into the estimator). The whole layout has
-positive setup and hold slack on every path between units, and its latest
-path is one of them.
+(32 to 231 ps by clock tree synthesis), so a path from a shell register into a
+unit misses hold by up to 20.2 ps at the fast corner, from the syntax queue's
+count into the syntax unit's ready. With the routed shell the worst between
+units is 1.2 ps short at the fast corner, from the merge unit's packet into
+the context unit, whose trees of 32 and 153 ps no tree at the top balances.
+The whole top's worst hold is a block input that goes straight into a unit's
+registers (``est_req_data`` into the estimator). The whole layout has positive
+setup and hold slack on every path between units.
 
-The motion-estimation block was timed from the layouts that existed when
-this was run, all made by other branches on RTL whose stores and TZ engines
-are those of commit ``051a3fd`` (unchanged up to ``6c7879d``): the four
-current stores and the 8x8, 16x16 and 32x32 window stores, laid out with the
-vias over the regfile macros' pins blocked, and the 64x64 TZ engine. The
-shell is that of the layout table below, on the RTL of commit ``6c7879d``
-(``make timing-top TIMING_LAYOUTS=DIR TIMING_SHELL_LAYOUT=build/pnr/shell``,
-with the units' layout folders in ``DIR``). The 64x64 window store had no
-layout, and no interpolation or refinement part had one, so the 64x64
-cluster's view holds its TZ engine alone and the other clusters are left
-out. The paths timed are those between the shell, the stores and that
-engine. The shell's layout wrote no parasitics (see Layout), so its routed
-netlist was timed without wire loads, with its buffers and clock tree. An
-earlier run with the current stores alone also timed the synthesized shell
-(``TIMING_SHELL_FROM=synthesis``, on the RTL of commit ``82e3991``).
+The motion-estimation block is timed from the layouts of the layout table
+below, on commit ``cbcc236`` (win_store64 with the row setting of
+``1fb6f0b``), by ``make timing-top TIMING_LAYOUTS=DIR`` with one folder per
+unit in ``DIR``. The shell is its routed layout, with its parasitics and
+clock tree, and every unit and part gives a model. The refinement cost parts
+of 32x32 and 64x64 are timed from their one-lane layouts. The run took
+30 minutes on six threads. Slack is in ps.
 
-=================================  ==================  ==================
-Path between units                 Routed shell,       Synthesized shell,
-                                   stores and 64x64    current stores
-                                   TZ engine
-=================================  ==================  ==================
-Worst setup, WC                               1,058.7            -3,982.0
-Worst hold, WC                                 -147.0              -173.4
-Worst setup, BC                               1,562.9              -351.3
-Worst hold, BC                                  -92.3              -133.0
-=================================  ==================  ==================
+=============================  ========
+Path                           Slack
+=============================  ========
+Worst setup between units, WC     431.6
+Worst hold between units, WC     -342.1
+Worst setup between units, BC   1,213.8
+Worst hold between units, BC     -174.5
+Whole top, WC setup               -41.4
+Whole top, BC setup               549.6
+=============================  ========
 
-With the routed shell every path between units meets setup by over
-1,050 ps, and hold fails where a unit's own clock tree is far longer than
-the tree at the launching register, because no tree at the top balances
-them. The CTU controller's job register into the 64x64 TZ engine
-(``ctrl_eng_job``) misses hold by 147 ps at the slow corner and 86 ps at the
-fast one, where the engine's own tree takes 421 ps at the slow corner. The fetcher's fill of the 32x32 window store (``fetch_win_wr``)
-misses by 78 and 92 ps, where the store's tree in front of its 768 regfile
-macros takes 626 ps at the slow corner by its model. The 64x64 current
-store's read data into the TZ engine (``cur_eng_data``) misses by 26 and
-14 ps. The fetcher's write port into the 64x64 current store has 8.1 ps. A
-layout of the whole block would pad such paths in hold repair. In the
-synthesized shell the reset synchronizer drives the shell's registers and
-the stores' resets without a buffer tree, so the release of the stores'
-reset misses by up to 3,982 ps, and with no clock tree in the shell the
-fetcher's writes miss hold by up to 173 ps. The whole top's hold figures at
-the block's inputs are not read here, because the constraint file counts
-port delays from the clock at the first register that it finds, which at
-the top is a store's clock pin with no tree in front of it.
+Every path between units meets setup, by at least 431.6 ps (a 16x16
+refinement cost part's result into the partition comparator). The whole top
+misses setup by 41.4 ps at the slow corner on a path from a part into its
+cluster's glue. The 64x64 interpolation unit's busy flag (``interp_busy``)
+leaves the unit 1,684.7 ps after its clock pin and passes the OR of the
+enables into the cluster's clock gate, which checks its enable against the
+clock before the gate. The part meets its own output budget, which counts
+from the clock at one of its registers, behind its own tree of 663 ps.
+
+Hold fails between units by up to 342.1 ps at the slow corner and 174.5 ps
+at the fast one, from the 16x16 current stores' rows (``cur_fme_data``) into
+the refinement cost parts, and by up to 290.6 ps from the 8x8 current stores.
+The stores take the block's clock straight, while each part takes it through
+its cluster's clock gate, one ICGx1 in the view with the three parts' clock
+pins as its only load and no buffer after it, and then through its own tree,
+which no tree at the top balances. A layout of the block would build a tree
+after each gate, so the figures between the stores and the parts are not
+those of such a layout. The shell's parasitics are read onto the top netlist,
+but on the 1,486 nets between the shell and the units their resistance is
+dropped, because the shell's ports, which the parasitics name, are no longer
+pins once the units are joined.
+
+The whole top's hold figures at the block's inputs are not read here, because
+the constraint file counts port delays from the clock at the first register
+that it finds, and the top balances no tree between that register and the
+units that an input reaches.
 
 Timing as written
 -----------------
@@ -374,8 +363,8 @@ negative in most units, down to -6,629 ps in win_store64, where one cell
 drives 48 macro address pins without a buffer tree. It is not a sign-off
 figure, because layout builds those trees and sizes the cells. The register
 unit shows the difference. Its counter path is 105 ps short as written and
-31 ps clear by the estimate, and after layout the unit's worst setup slack is
-305 ps at the slow corner.
+31 ps clear by the estimate, and the layout table gives its slack after
+layout.
 
 Layout
 ------
@@ -416,220 +405,109 @@ fails on the CTU controller of the release RTL, where synthesis has replaced
 bits 101 and 102 of the fetch command register (``row0``), which has no
 reset, by constants.
 
-Measured by ``make pnr-UNIT`` for each unit named, with four threads. Time
-is the wall time of synthesis, layout, check and equivalence together, and
-peak is the largest memory of any of those steps. Cells and area count
-standard cells and macros without fill and decoupling cells, and utilization
-is that area over the core. The last column names the RTL that a unit was
-laid out from. Release rows were run on the release RTL and Earlier rows
-before the CTU controller and TZ engine changes, both under the release
-constraints, which counted port delays from the ideal clock. A row that names
-a commit was run on that commit under the constraints above. Hold buffers are
-those that clock tree synthesis and global routing inserted, and tree is the
-insertion delay of the clock tree at the slow corner.
+Measured by ``make pnr-UNIT`` for each unit, one at a time in each of several
+lanes side by side, with two threads (``PNR_JOBS=2``), on the RTL and layout
+config of commit ``cbcc236``, and for win_store64 with the row setting of
+commit ``1fb6f0b`` (below). Time is the wall time of synthesis, layout, check
+and equivalence together, and peak is the largest memory of any of those
+steps. Cells and area count standard cells and macros without fill and
+decoupling cells, and utilization is that area over the core. Hold buffers are
+those that clock tree synthesis and global routing inserted. Clock slew is the
+largest slew at a register's clock pin, which the layout check holds to 60 ps,
+and tree is the latest clock arrival at a register that clock tree synthesis
+reports.
 
-===========  =======  =======  ====  ========  =======  ========  =======  =======  ===  =======  ===========  =====  ====  ====  =======
-Unit         Cells    Area     Util  WC setup  WC hold  BC setup  BC hold  Hold     DRC  Routed   Equivalence  Time   Peak  Tree  RTL
-                      (um2)    (%)   (ps)      (ps)     (ps)      (ps)     buffers       nets                  (min)  (GB)  (ps)
-===========  =======  =======  ====  ========  =======  ========  =======  =======  ===  =======  ===========  =====  ====  ====  =======
-regs           9,908    1,360    43     283.9     55.8     572.2     40.3        0    0    9,352  Proved         2.4   0.4     -  6c7879d
-ctu_ctrl      10,140    1,356    44     732.2     47.3     784.6     31.9        1    0    9,816  Proved         3.3   0.4   139  051a3fd
-fetch         37,961    5,159    42     212.1     34.9    1168.2     28.0        1    0   36,988  Proved         7.2   1.0   171  6c7879d
-partition     33,106    6,679    42     443.3     31.8     779.9     28.5        0    0   31,905  Proved         5.1   0.7   288  051a3fd
-cur_store8     9,974    7,292    42     955.0     27.9    1185.2     18.9       94    0    5,978  Proved         2.9   0.5   204  051a3fd
-cur_store16   10,287    7,357    42     938.9     34.0    1176.8     15.6       98    0    6,469  Proved         3.2   0.5   174  051a3fd
-cur_store32   12,356    7,521    42     868.5     27.5    1153.3     14.6       20    0    7,424  Proved         3.6   0.5   203  051a3fd
-cur_store64   32,239   15,133    43     776.8     36.1    1079.0     21.3      169    0   21,601  Proved         4.6   0.9   371  051a3fd
-win_store8   104,578   61,412    42     858.7     47.2    1124.5     21.4       20    0   68,932  Proved        19.2   2.7   389  051a3fd
-win_store16   99,774   48,777    42    1010.9     36.3    1200.5     20.4       16    0   72,065  Proved        15.3   2.5   357  051a3fd
-win_store32  249,400   97,982    43     695.1     44.1    1028.5     27.8      559    0  191,462  Proved        31.1   4.0   626  051a3fd
-win_store64  270,824  104,616    43     561.8     27.5     959.1     24.1    6,816    0  266,650  Proved        33.7   5.2   750  051a3fd
-shell         89,290   14,376    42     165.7     32.8     552.0     28.9      284    0   85,589  Proved         6.9   1.4     -  6c7879d
-tz8           88,101   11,719    44     361.7     39.9     748.2     21.4        0    0   90,979  Proved         9.3   2.2   274  051a3fd
-tz16         143,993   19,001    44     474.3     36.5     679.0     24.3       15    0  148,909  Proved        16.4   3.0   312  051a3fd
-interp8      170,702   24,115    42     420.6     28.7     770.6     20.0      199    0  181,519  Proved        13.5   3.1   290  6c7879d
-tz32         233,034   31,003    44     438.4     36.2     699.9     23.0       34    0  243,315  Proved        34.3   4.4   333  051a3fd
-fme16        259,792   34,326    42     452.4     31.9     953.4     28.5    2,359    0  288,103  Proved        12.8   4.3   481  6c7879d
-fme8         261,197   34,333    42     440.1     39.3    1003.6     26.6       28    0  289,932  Proved        12.6   4.5   355  6c7879d
-interp16     195,192   30,575    42     435.6     37.9     782.9     14.5      452    0  208,441  Proved         8.8   3.8     -  6c7879d
-tz64         422,972   55,142    45     377.5     39.3     649.1     23.8      231    0  443,531  Proved        73.6   6.6   421  051a3fd
-fme32         98,751   13,950    42     434.0     32.3     971.6     26.8      139    0  107,909  Proved         9.0   1.7     -  6c7879d
-interp32           -        -     -         -        -         -        -        -    -        -  Not run          -     -     -  -
-interp64           -        -     -         -        -         -        -        -    -        -  Not run          -     -     -  -
-fme64        175,298   25,175    43     436.5     10.7     973.0     21.9    2,228    0  193,864  Proved        12.5   2.9     -  6c7879d
-===========  =======  =======  ====  ========  =======  ========  =======  =======  ===  =======  ===========  =====  ====  ====  =======
+===========  =======  =======  ====  ========  =======  ========  =======  =======  ===  =======  ===========  =========  ====  =====  ====
+Unit         Cells    Area     Util  WC setup  WC hold  BC setup  BC hold  Hold     DRC  Routed   Equivalence  Clock      Tree  Time   Peak
+                      (um2)    (%)   (ps)      (ps)     (ps)      (ps)     buffers       nets                  slew (ps)  (ps)  (min)  (GB)
+===========  =======  =======  ====  ========  =======  ========  =======  =======  ===  =======  ===========  =========  ====  =====  ====
+regs          10,004    1,370    43     287.5     52.4     571.1     19.9       84    0    9,448  Proved            39.9   123    1.3   0.4
+ctu_ctrl      10,150    1,364    44     732.2     22.6     784.6     14.5       12    0    9,826  Proved            38.4   145    1.4   0.4
+fetch         38,252    5,190    43     212.4      5.6   1,167.7     12.1      290    0   37,279  Proved            38.9   172    2.5   1.0
+partition     33,081    6,676    42     432.8     28.5     762.9     24.8        1    0   31,880  Proved            39.5   311    2.5   0.7
+cur_store8    10,031    7,297    42     957.6     32.1   1,184.0     15.8      151    0    6,035  Proved            39.0   218    1.5   0.5
+cur_store16   10,612    7,385    42     937.2     30.1   1,170.8     12.4      423    0    6,794  Proved            37.5   190    1.8   0.5
+cur_store32   12,771    7,561    43     871.8     28.0   1,151.0     14.9      434    0    7,839  Proved            38.0   223    1.3   0.5
+cur_store64   33,520   15,272    44     654.0     23.3   1,026.5     15.8    1,982    0   23,690  Proved            37.7   448    1.7   0.9
+win_store8   105,373   61,484    42     779.0     41.3   1,103.2     21.6      801    0   69,727  Proved            37.9   423    8.6   2.7
+win_store16  100,987   48,881    42     772.5     33.7   1,067.4     18.5    1,245    0   73,278  Proved            38.0   395    7.0   2.4
+win_store32  252,479   98,216    43     715.3     33.4   1,047.6     24.3    3,475    0  194,541  Proved            38.9   671   16.3   4.0
+win_store64  322,541  105,726    44     510.4     24.6     938.4     15.6    8,411    0  256,374  Proved            39.2   652   18.6   4.9
+shell         89,188   14,353    42     155.4     34.0     544.0     18.8      191    0   85,316  Proved            38.6   433    5.5   1.4
+tz8           88,715   11,788    44     362.5     37.2     747.8     11.6      614    0   91,593  Proved            37.0   296    4.7   2.1
+tz16         144,854   19,117    44     484.3     11.0     683.8     14.5      838    0  149,770  Proved            39.0   330    9.2   2.7
+interp8      171,213   24,171    42     422.3     26.3     769.9     16.5      720    0  182,030  Proved            39.2   319    8.4   2.7
+tz32         234,167   31,153    44     436.8     33.4     685.5     14.0    1,528    0  244,449  Proved            39.0   351   15.8   4.1
+fme16        259,813   34,328    42     452.6     29.4     956.1     18.9    2,373    0  288,124  Proved            36.5   542   14.3   4.0
+fme8         261,215   34,335    42     441.0     36.2   1,003.3     22.4       48    0  289,950  Proved            39.3   388   12.5   4.1
+interp16     196,864   30,705    43     437.6     35.1     772.7     15.9    1,062    0  210,113  Proved            38.5   362    9.2   2.9
+tz64         426,034   55,448    45     378.4     36.4     644.1     17.6    3,301    0  446,593  Proved            40.9   440   28.0   6.4
+fme32         98,776   13,947    42     433.2     28.4     968.5     21.2      197    0  107,934  Proved            38.2   387    5.4   1.7
+interp32     397,920   61,975    43     406.5     28.6     767.6     10.2    3,058    0  425,152  Proved            38.5   471   14.6   5.5
+interp64     814,352  127,341    43     341.4     36.8     755.0      9.8    7,901    0  873,175  Proved            39.9   663   32.5   8.9
+fme64        175,446   25,178    43     432.7      7.5     962.3     18.7    2,209    0  194,032  Proved            38.5   516    8.0   2.6
+===========  =======  =======  ====  ========  =======  ========  =======  =======  ===  =======  ===========  =========  ====  =====  ====
 
-Every unit that routed has positive setup and hold slack at both corners,
-so no RTL path was changed for timing. Under the release constraints, hold
-repair padded nearly every input bit of the parts and made up a large share
-of their cells. With the port delays counted from a register's clock it adds
-almost nothing. The table gives the hold buffers of each TZ engine under the
-constraints above, and under the release constraints for those laid out on
-the release, measured by ``make pnr-UNIT``.
+Every unit and part that was laid out routed every net with no router DRC
+violation, has positive setup and hold slack at both corners and a clock slew
+under 60 ps, and its routed netlist was proved equal to its RTL, so no RTL
+path was changed for timing. The smallest margins are the hold slacks of the
+fetcher (5.6 ps) and of the 64x64 refinement cost part (7.5 ps), both at the
+slow corner.
 
-=====  ==========================  ===========  ============  =======
-Part   Port delays counted from    Cells from   Hold buffers  RTL
-                                   synthesis
-=====  ==========================  ===========  ============  =======
-tz8    The ideal clock (release)        73,285        26,487  Release
-tz8    The clock at one register        73,643             0  051a3fd
-tz16   The ideal clock (release)       117,544        49,965  Release
-tz16   The clock at one register       117,647            15  051a3fd
-tz32   The ideal clock (release)       189,970       100,596  Release
-tz32   The clock at one register       190,217            34  051a3fd
-tz64   The clock at one register       338,012           231  051a3fd
-=====  ==========================  ===========  ============  =======
+Hold repair added up to 8,411 buffers to a unit (win_store64). Counted by the
+end of each chain of hold buffers in the routed netlist, nearly all of them
+pad outputs in the stores and the TZ engines (4,956 of 5,618 chains in
+win_store64, 2,273 of 2,661 in win_store32, 3,176 of 3,194 in tz64 and every
+chain in tz32), because the minimum output delay of -37 ps asks an output to
+change no earlier than 37 ps after the clock at the reference register. In the
+refinement cost parts they pad paths into registers (438 of 793 chains in
+fme16 and 872 of 1,053 in fme64).
 
-The 8x8 interpolation unit took 23,189 hold buffers (153,068 cells from
-synthesis) under the release constraints, on the earlier RTL, and 199
-(153,503) under the constraints above, on the RTL of commit ``6c7879d``.
+The 8x8 and 16x16 refinement cost parts are laid out at full size. Those of
+32x32 and 64x64 are laid out at a reduced size, with one lane (``Lanes=1`` in
+their rows of ``syn/units.txt``) instead of seven, which takes them from
+444,000 and 858,000 cells in synthesis to 86,000 and 149,000. A lane, its
+adder tree, the rate terms, the select and the current rows keep their full
+width. The latest paths in synthesis are of the same kinds as in the full
+parts, and the multiplexer over the seven steps that the reduced build puts
+in front of its lane had 479 ps of slack in the 32x32 build.
 
-Hold repair still runs on every part and found no violation in these. The
-buffers that it adds pad endpoints whose hold slack is positive but below
-the router's margin for coupling and variation (6.1 ps at worst, in the
-64x64 TZ engine). In the TZ engines most of them pad short paths between
-registers, such as the shift of the SAD unit's line (``u_sad.line_q``) and
-the 64x64 engine's SAD trees. A few pad inputs, ``rst_n`` in the 16x16
-engine and bits of ``cur_eng_data`` in the 64x64 one. In the 8x8
-interpolation unit all but one pad the flops of its block buffer
-(``g_raw``), which take ``eng_fme_block_rows`` from the part's inputs
-through a write multiplexer alone. The tree column gives the latest arrival
-of the clock at a register at the slow corner, and the earliest is 35 to
-48 ps before it in every part but the 16x16 refinement cost part.
+The routed netlists of the fetcher and of the shell, which holds it, are
+proved with the RTL's unknown values taken as any value that serves, as the
+marker ``x:any`` of their rows in ``syn/units.txt`` asks. The write unit
+holds the left and right edge samples of each bank in RAM wrappers of 25
+words (``u_left_edge`` and ``u_right_edge`` of ``alt_me_fetch_write``), whose
+five-bit read address can pass the end of the array, and the RTL reads an
+unknown value there. The stricter check, in which the netlist must agree with
+the RTL whatever that value is, found no relation between the registers of
+the two designs and ended without an answer within budgets of up to 24
+minutes on four threads.
 
-The 16x16 refinement cost part is laid out at full size, with its seven
-lanes. Its hold repair found real violations, at 2 endpoints after clock
-tree synthesis and at 53 after global routing (by up to 17.9 ps), and added
-2,359 buffers (233,405 cells from synthesis). Of these, 1,836 end at the
-first stage of the lanes (``sad_abs_s1`` and ``diff_s1``), which the current
-rows reach from four regfile macros through one subtraction. The tree
-reaches the clock pins of those macros at 178 ps at the slow corner, and
-the lanes' registers at up to 481 ps. The tightest hold path into the
-endpoint that had failed by most starts at one of those macros. The 8x8
-part, also at full size, keeps its current rows in flops. Its repair found
-no violation and added 28 buffers (238,367 cells from synthesis), 26 of
-them at inputs.
+A regfile macro has its signal pins in one column of 24 nm squares of metal 4
+along one edge, on every second track, and in the 128x64 macro of the stores
+its own metal 4 supply bars end 24 nm inside the pins. The macro placer sets
+a macro at any position, and where a metal 5 track runs over the pin column
+the router drops vias from it onto the pins, whose landings break the spacing
+to the neighbouring pins and to the supply bars. The layout config therefore
+blocks the cut layer above the pins over every regfile macro once the supply
+grid has its vias (``syn/macro_vias.tcl``), so the router reaches each pin on
+metal 4 from outside the macro. Blocked before the supply grid is built, the
+cut layer would leave the grid no way to join the macros' bars to the metal 5
+straps that cross them.
 
-The final report of the 64x64 TZ engine stopped when the build disk filled,
-after routing. The report, the GDS merge and the check were run again from
-its routed layout by the flow's own steps, the routed netlist came out the
-same, and its time includes both runs.
-
-On the earlier RTL the register unit was also proved by the stricter check,
-for every power-up of its registers without reset.
-
-The fetcher's row was measured by ``make pnr-fetch PNR_JOBS=2 EQ_WALL_S=600``
-with two threads, and its tree is the latest clock arrival at a register in
-the skew report of clock tree synthesis. Its routed netlist is proved with the
-RTL's unknown values taken as any value that serves, as the marker ``x:any``
-of its row in ``syn/units.txt`` asks. The write unit holds the left and right
-edge samples of each bank in RAM wrappers of 25 words (``u_left_edge`` and
-``u_right_edge`` of ``alt_me_fetch_write``), whose five-bit read address can
-pass the end of the array, and the RTL reads an unknown value there. The
-stricter check, in which the netlist must agree with the RTL whatever that
-value is, found no relation between the registers of the two designs and gave
-no answer four times. On the earlier RTL it was stopped by hand after 12
-minutes on one thread and after 18 minutes on four. On the release RTL it ran
-out of a budget of 24 minutes on four threads (``EQ_WALL_S=1440``), with
-2,080 registers of the RTL still unknown after the reset, and on the RTL of
-commit ``051a3fd`` out of a budget of 10 minutes on two threads. With the
-unknowns taken as any value, the check ended in a proof after 52 s. The
-equivalence check itself proved this netlist and the whole coder's (see the
-coder's Layout section), so no open tool stands in for it.
-
-The register unit, the CTU controller, the partition comparator and the
-stores were laid out with two threads. With the release constraint file
-given to ``make pnr-regs`` and ``make pnr-ctu_ctrl`` as ``SYNTH_SDC``, on the
-same commit, hold repair added 70 buffers to the register unit and 600 to
-the CTU controller, against 2 and 1 under the constraints above.
-
-On the release RTL the partition comparator and cur_store8 did not route
-clean. At a macro halo of 6 um the router ended with 915 and 3,108 DRC
-violations, and at 10 um with 1,056 and 1,132, nearly all beside their
-regfile macros. The cause was found on cur_store8 at commit ``051a3fd``,
-whose layout ended with 4,498 violations at 6 um. Of these, 4,394 lie within
-1 um of the pin edge of a macro, and 3,309 of those have a supply net as the
-second shape. By layer, 3,651 are spacing, end-of-line and short violations
-on metal 4, 345 on metal 5, and 338 are cut spacing on via 4.
-
-A regfile macro has its signal pins in one column of 24 nm squares of metal
-4 along one edge, on every second track, and in the 128x64 macro of the
-stores its own metal 4 supply bars end 24 nm inside the pins. The macro
-placer sets a macro at any position. Where a metal 5 track ran within 10 nm
-of the centre of a macro's pin column, the router dropped a via from that
-track onto the pins. Those vias and their metal 4 landings broke the spacing
-to the neighbouring pins and to the supply bars, which the router cannot
-move. The 12 macros placed so had 271 to 391 violations each, and the 12
-whose pin column lay 11 to 18 nm from a track had 10 to 69.
-
-The first row below is ``make pnr-cur_store8``. The others are the same
-layout, from the same netlist and config, run to the end of detailed routing
-with the change made by a hook.
-
-=========================================================  ==========
-cur_store8 at a halo of 6 um                               Violations
-=========================================================  ==========
-Macros as placed                                                4,498
-Each macro moved by up to 15 nm, so that its pin column           359
-lies midway between two metal 5 tracks
-Via 4 blocked over each macro before the supply grid       No layout
-Via 4 blocked over each macro after the supply grid                 0
-=========================================================  ==========
-
-Once the macros were moved, the violations left came from vias dropped from
-metal 5 tracks over the macro, just inside the pin column, whose landings
-reached the supply bars. Via 4 blocked before the supply grid is built leaves
-the grid no way to join the macros' bars to the metal 5 straps that cross
-them, and that step failed. The layout config therefore blocks the cut layer
-above the pins over every regfile macro once the supply grid has its vias
-(``syn/macro_vias.tcl``), so the router reaches each pin on metal 4 from
-outside the macro, and the macros stay where the placer sets them. With it
-the partition comparator and every store routed with no violation at a halo
-of 6 um. The floorplan of the test top that routed clean at 6 um was not
-kept, so whether its pins lay off the metal 5 tracks is not known.
-
-The shell is laid out as its own logic, with 638 box outputs and 846 box
-inputs as its ports besides the block's own. Its first two runs, on the RTL
-of commits ``82e3991`` and ``6c7879d`` before the regfile macros' via hook,
-ended with 364 router DRC violations, every one within 1 um of one of the
-partition comparator's eight regfile macros, as in the partition comparator
-laid out alone. Their equivalence check, with the boxes compared at their
-49,520 pins, ended without an answer after 60 minutes. The shell holds the
-fetcher, whose 25-word edge arrays give the RTL unknown values, so its row is
-now marked ``x:any`` as the fetcher's is. The row gives the third run, by
-``make pnr-shell PNR_JOBS=3 EQ_WALL_S=1800`` with the hook in the layout
-config, which routed with no violation and was proved in the 6.9 minutes of
-the row. The register unit's row is a second run on the same RTL, after its
-VERSION value changed.
-
-The first run of the 32x32 TZ engine stopped at pin placement, because its
-13,716 ports need more positions than every second track of the die edge
-gives. The layout config therefore places the pins of the 32x32 and 64x64
-engines on every track, and the row gives the second run.
-
-The first run of win_store64 stopped at the supply grid, which found two
-pockets of rows between its staggered macros (2.8 by 1.1 um and 1.6 by
-1.1 um) that no metal 5 strap reached. The layout config therefore keeps the
-rows of that unit 4 um from its macros, and the row gives the second run.
-
-The refinement cost parts of 32x32 and 64x64 are laid out at a reduced
-size, with one lane (``Lanes=1`` in their rows of ``syn/units.txt``) instead
-of seven, which takes them from 444,000 and 858,000 cells in synthesis to
-86,000 and 149,000. A lane, its adder tree, the rate terms, the select and
-the current rows keep their full width. The latest paths in synthesis are of
-the same kinds as in the full parts, and the multiplexer over the seven steps
-that the reduced build puts in front of its lane had 479 ps of slack in the
-32x32 build. Their rows were measured by ``make pnr-fme32 PNR_JOBS=4`` and
-``make pnr-fme64 PNR_JOBS=4``.
-
-The first layout of the 16x16 interpolation unit (``make pnr-interp16
-PNR_JOBS=4``) found no hold violation after global routing, but after
-detailed routing it missed hold by 0.8 ps at the fast corner, and its check
-failed. The layout config therefore repairs the hold of that unit with a
-margin of 15 ps (``HOLD_SLACK_MARGIN``), and the row gives the second run
-(``make pnr-interp16 PNR_JOBS=6``), which added 452 hold buffers against 8.
-The interpolation units of 32x32 and 64x64 were not laid out in the time
-given to the layout runs.
+The pins of the 32x32 and 64x64 TZ engines are placed on every track, because
+the 13,716 ports of the 32x32 engine need more positions than every second
+track of the die edge gives. The rows of win_store64 keep 4 um above and
+below its macros, because the macro placer leaves pockets of rows between its
+staggered macros that no metal 5 strap of the supply grid reaches. Beside
+the macros they keep 2 um, as in every other unit, because the macros' clock
+pins face lanes of about 6 um between macro columns, and a gap of 4 um
+leaves those lanes without rows and puts the clock buffers of those pins up
+to 60 um away, past the clock slew limit. The hold repair of
+the 16x16 interpolation unit aims 15 ps above zero (``HOLD_SLACK_MARGIN``),
+because without a margin it met hold after global routing and missed it by
+0.8 ps at the fast corner after detailed routing.
 
 Area by submodule
 -----------------
@@ -978,16 +856,6 @@ Not run
 Step                                 Reason
 ===================================  ========================================================
 Flat synthesis of ``alt_me_top``     Runs out of the build machine's memory, as above.
-Layout of the units and parts        Not reached in the time given to the layout runs.
-listed as not run above
-Timing of the clusters but the       No cluster part but the 64x64 TZ engine had a layout
-64x64 TZ engine, and of the 64x64    when this was run (see Unit boundaries). Paths to and
-window store                         from them are timed only against the port budgets, in
-                                     each unit's own layout.
-Slack of the shell's layout          The router left DRC violations, so the layout has no
-                                     parasitics (see Layout).
-Hold timing of the units not laid    Synthesis times setup only, and hold is signed off in
-out                                  layout.
 Other top-level tests on the         Each netlist of the motion-estimation block ran
 netlists                             ``netlist_exact_pan10_all`` and ``top_exact_pan10_sad``
                                      only, and the coder's netlist ``cabac_random_i`` only.
@@ -1110,7 +978,7 @@ coder has no memory macro, because none of its arrays goes through the RAM
 wrapper.
 
 The whole coder has about 168,000 cells and its layout fits the build
-machine (under 40 minutes and 7 GB), so ``make pnr`` lays it out whole, from
+machine, so ``make pnr`` lays it out whole, from
 the same config as the motion-estimation block. Its unit rows are marked
 ``layout:block`` and are laid out only when named (``make pnr-UNIT``). The shell is the top level with the eight units as black
 boxes. It holds the reset synchronizer, the two bin queues in front of the
@@ -1147,31 +1015,10 @@ synchronizer, a register on ``clk``, so each unit's layout signs off the
 release of its reset (recovery and removal). At the block's port it reaches
 only the synchronizer.
 
-The motion-estimation block's release constraints counted its port delays
-from the ideal clock, with a 60 ps minimum input delay. Once the tree is
-built, its registers are clocked later than that by the tree's insertion
-delay, and hold repair pads the inputs to make up the difference. The coder's
-port delays follow the tree instead, and the motion-estimation block now
-takes the same style. A virtual clock with a fixed source latency was tried first,
-and does not follow the tree from corner to corner. Its register unit, laid
-out with a latency of 150 ps, got a tree of 150 ps at the slow corner and
-64 ps at the fast one, and hold repair then padded the outputs at the fast
-corner. The table gives the hold buffers of that unit (``make pnr-UNIT`` with
-each constraint file, on the RTL of commit ``34baba1``).
-
-========================================================  ============  ===========
-Port delays counted from                                  Hold buffers  Tree at WC
-========================================================  ============  ===========
-The clock at one register (``syn/alt_cabac.sdc``)                    0  70 ps
-The ideal clock (release ``syn/alt_me.sdc``)                         5  70 ps
-A virtual clock with a source latency of 150 ps                     71  150 ps
-========================================================  ============  ===========
-
-The register unit is small and its tree shallow, so its inputs gain little
-from the change. The syntax unit has a deeper tree. Laid out with
-``syn/alt_me.sdc`` on the RTL of commit ``ab8f28f``, it got a tree of
-160 ps at the slow corner and 1,269 hold buffers, against none with the
-coder's constraints (see Layout).
+The port delays count from the clock at one register rather than from a
+virtual clock with a fixed source latency, because the tree's insertion delay
+differs from corner to corner and a fixed latency matches it at one corner
+only.
 
 Synthesis results
 ~~~~~~~~~~~~~~~~~
@@ -1270,82 +1117,58 @@ boundaries).
 Layout
 ~~~~~~
 
-Measured by ``make pnr PNR_UNITS="UNIT ..."`` with four threads, on the RTL
-of commit ``ab8f28f``, one unit after another. The columns are those of the
-motion-estimation block's layout table, and hold buffers are those that
-clock tree synthesis and global routing inserted. Tree is the insertion
-delay of the clock tree at the slow corner.
+Measured by ``make pnr-UNIT`` for each unit, one after another, with two
+threads, on the RTL of commit ``cbcc236``. The columns are those of the
+motion-estimation block's layout table.
 
-==============  ======  =====  ====  ========  =======  ========  =======  =======  ===  ======  ===========  =====  ====  =======
-Unit            Cells   Area   Util  WC setup  WC hold  BC setup  BC hold  Hold     DRC  Routed  Equivalence  Time   Peak  Tree
-                        (um2)  (%)   (ps)      (ps)     (ps)      (ps)     buffers       nets                 (min)  (GB)  (ps)
-==============  ======  =====  ====  ========  =======  ========  =======  =======  ===  ======  ===========  =====  ====  =======
-cabac_regs       1,208    159    45     281.7     21.3     604.4     28.0        0    0   1,131  Proved         2.0   0.4  66-68
-cabac_merge        346     35    61     613.5     18.2     726.4     25.4        0    0     377  Proved         1.8   0.4  32
-cabac_pack       2,258    279    44     480.9     33.8     988.7     34.6        0    0   2,077  Proved         1.8   0.4  82-83
-cabac_bac        3,521    375    43      96.1     48.1     471.4     40.3        1    0   3,419  Proved         2.3   0.4  73-75
-cabac_context   22,220  2,923    44     590.7     40.1     711.2     33.3        1    0  21,686  Proved         4.5   0.7  152-153
-cabac_residual  32,282  4,292    42     496.6     42.6   1,067.7     27.3        1    0  31,380  Proved         4.3   0.9  167-170
-cabac_syntax    37,057  5,000    43     398.6     41.0     765.3     29.1        0    0  35,794  Proved         3.2   1.1  179-182
-cabac_estimate  79,592  9,903    42     347.0     31.4     746.4     24.8        0    0  81,400  Proved         9.3   4.5  225-229
-cabac_shell      8,206  1,122    43     663.9     29.7     747.6     29.8        1    0   7,744  Proved         3.4   0.4  85-104
-==============  ======  =====  ====  ========  =======  ========  =======  =======  ===  ======  ===========  =====  ====  =======
+==============  ======  =====  ====  ========  =======  ========  =======  =======  ===  ======  ===========  =========  ====  =====  ====
+Unit            Cells   Area   Util  WC setup  WC hold  BC setup  BC hold  Hold     DRC  Routed  Equivalence  Clock      Tree  Time   Peak
+                        (um2)  (%)   (ps)      (ps)     (ps)      (ps)     buffers       nets                 slew (ps)  (ps)  (min)  (GB)
+==============  ======  =====  ====  ========  =======  ========  =======  =======  ===  ======  ===========  =========  ====  =====  ====
+cabac_regs       1,227    159    45     253.8     38.2     593.8     23.1        1    0   1,150  Proved            36.2    72    1.1   0.4
+cabac_merge        349     36    62     613.5      8.7     726.4     16.7        3    0     380  Proved            40.4    32    1.2   0.4
+cabac_pack       2,256    280    44     480.1     29.8     988.1     20.9        3    0   2,075  Proved            38.7    83    1.9   0.4
+cabac_bac        3,510    376    43     115.3     47.8     482.6     21.4       17    0   3,408  Proved            35.4    77    1.5   0.4
+cabac_context   22,247  2,926    44     590.8     38.1     711.4     22.3       26    0  21,713  Proved            39.1   153    2.6   0.6
+cabac_residual  32,304  4,297    42     502.7     39.6   1,063.2     22.3       18    0  31,402  Proved            38.0   170    2.7   0.7
+cabac_syntax    37,290  5,034    43     421.0     40.3     748.9     19.1       89    0  36,026  Proved            38.6   178    3.0   1.0
+cabac_estimate  79,775  9,896    42     338.3     30.7     756.1     22.5        4    0  81,589  Proved            38.7   231    6.5   4.4
+cabac_shell      8,211  1,123    43     663.7     20.5     747.5     23.0        5    0   7,749  Proved            39.1   112    1.6   0.4
+==============  ======  =====  ====  ========  =======  ========  =======  =======  ===  ======  ===========  =========  ====  =====  ====
 
 Every unit and the shell routed every net with no router DRC violation, has
-positive setup and hold slack at both corners, and its routed netlist was
-proved equal to its RTL. Hold repair added at most one buffer to a unit, although the trees
-reach 229 ps, because the port delays follow the tree. The estimator took
-the longest equivalence check, 197 s and 4.5 GB.
-
-The latest path of the arithmetic coder after layout is the one from
-``context_packet`` through the state update to ``bac_update_state``, 96.1 ps
-at the slow corner. The two-bin range update has 103.1 ps from its input at
-the 625 ps budget to ``range_q``, and every path that starts at ``range_q``
-has at least 403 ps.
+positive setup and hold slack at both corners and a clock slew under 60 ps,
+and its routed netlist was proved equal to its RTL. Hold repair added at most
+89 buffers to a unit, in the syntax unit.
 
 The shell is laid out as its own logic, with the nets to its eight units as
-ports, and proved with the units as black boxes compared at their pins. Its
-row was measured by ``make pnr-cabac_shell`` on the RTL of commit
-``6c7879d``, whose shell module is that of ``ab8f28f``, with two threads. The
-same run on ``051a3fd`` gave the same routed netlist and parasitics, byte for
-byte. Of its 8,206 cells, 7,185 come from synthesis, and 103 box outputs and
-97 box inputs are its ports besides the block's own.
+ports, and proved with the units as black boxes compared at their pins.
 
 The whole coder is laid out by ``make pnr-cabac``, which ``make pnr`` runs in
 place of the unit rows. It holds the shell's logic and times the paths between
-the units after layout. Measured by ``make pnr-cabac PNR_JOBS=2 SIM_JOBS=2``
-with two threads, on the RTL of commit ``6c7879d``, it routed every net with
-no router DRC violation, has positive slack at both corners, and its routed
-netlist was proved equal to its RTL. Tree is the latest clock arrival at a
-register in the skew report of clock tree synthesis.
+the units after layout. Its row was measured by ``make pnr-cabac`` on the RTL
+of commit ``cbcc236``, with two threads.
 
-=====  =======  ======  ====  ========  =======  ========  =======  =======  ===  =======  ===========  =====  ====  =======
-Unit   Cells    Area    Util  WC setup  WC hold  BC setup  BC hold  Hold     DRC  Routed   Equivalence  Time   Peak  Tree
-                (um2)   (%)   (ps)      (ps)     (ps)      (ps)     buffers       nets                  (min)  (GB)  (ps)
-=====  =======  ======  ====  ========  =======  ========  =======  =======  ===  =======  ===========  =====  ====  =======
-cabac  182,104  23,826    42     212.0     32.7     579.8     24.0      560    0  181,176  Proved        21.0   6.1  309
-=====  =======  ======  ====  ========  =======  ========  =======  =======  ===  =======  ===========  =====  ====  =======
+=====  =======  ======  ====  ========  =======  ========  =======  =======  ===  =======  ===========  =========  ====  =====  ====
+Unit   Cells    Area    Util  WC setup  WC hold  BC setup  BC hold  Hold     DRC  Routed   Equivalence  Clock      Tree  Time   Peak
+                (um2)   (%)   (ps)      (ps)     (ps)      (ps)     buffers       nets                  slew (ps)  (ps)  (min)  (GB)
+=====  =======  ======  ====  ========  =======  ========  =======  =======  ===  =======  ===========  =========  ====  =====  ====
+cabac  183,971  23,905    42     263.0     30.6     584.3     23.2      229    0  183,038  Proved            39.2   331   11.5   6.0
+=====  =======  ======  ====  ========  =======  ========  =======  =======  ===  =======  ===========  =========  ====  =====  ====
 
-Synthesis took 2.0 minutes, layout 11.6, the check 0.3 and the equivalence
-check 7.2.
+Synthesis took 1.0 minutes, layout
+6.5, the check 0.2 and the
+equivalence check 3.9.
 
-The whole coder's equivalence check runs without its guard against pulses on
-clocks and resets, as the marker ``pulses:timed`` of its row in
-``syn/units.txt`` asks. With the guard, the check finds no register of the
-RTL to pair with the netlist's register of the reset synchronizer
-(``u_reset_sync.rst_sync_n``) and gives no answer. A layout of the RTL of
-commit ``ab8f28f`` by ``make pnr-cabac EQ_WALL_S=1800`` ran out of that
-budget on four threads, and its job, run again with the RTL's unknown values
-taken as any value, ran out of 30 minutes on three threads. Both reports give
-the synchronizer's register among their hints, as a hazard on a reset without
-a partner in the RTL. The same job without the guard proved that routed
-netlist in 590 s on two threads. The shell's synthesized netlist, checked by
-``make eq-cabac_shell`` in place of a layout, stopped at once on the same
-register with the guard and was proved in 9 s without it. The units, which
-hold no synchronizer, are proved with the guard. Without it,
-glitches that the netlist adds on the clock and the resets are not looked for,
-and the release of each reset is signed off by the recovery and removal checks
-of the layout.
+The routed netlists of the whole coder and of its shell are proved without
+the equivalence check's guard against pulses on clocks and resets, as the
+marker ``pulses:timed`` of their rows in ``syn/units.txt`` asks. With the
+guard, the check finds no register of the RTL to pair with the netlist's
+register of the reset synchronizer (``u_reset_sync.rst_sync_n``) and gives no
+answer. The units, which hold no synchronizer, are proved with the guard.
+Without it, glitches that the netlist adds on the clock and the resets are
+not looked for, and the release of each reset is signed off by the recovery
+and removal checks of the layout.
 
 Not run
 ~~~~~~~
