@@ -798,11 +798,13 @@ tz_engine64   pass    pass    125 s, 3,247 MB    21 s, 1,038 MB     13 s, 1,022 
 interp64      pass    pass    191 s, 4,850 MB    32 s, 2,538 MB     12 s, 1,366 MB
 fme_cost64    pass    pass    317 s, 6,339 MB    53 s, 3,906 MB     19 s, 1,452 MB
 cabac_rtl     pass    pass    10 s, 185 MB       11 s, 28 MB        0.4 s, 126 MB
-cabac         pass    pass    22 s, 1,265 MB     15 s, 19 MB        0.7 s, 265 MB
+cabac         pass    pass    18 s, 1,278 MB     16 s, 19 MB        2 s, 353 MB
 ============  ======  ======  =================  =================  =================
 
-The coder's rows were run on the release RTL with the model built by four
-jobs, from the whole coder's netlist (``make synth-cabac``, 98 s and 1.3 GB).
+The coder's RTL row was run on the release RTL with the model built by four
+jobs. Its netlist row was run on commit ``cbcc236`` with the model built by
+two jobs, from the whole coder's netlist of its layout run (58 s and 1.2 GB of
+synthesis).
 
 The three parts of the 64x64 cluster were run on the RTL of commit
 ``d89a617``, one at a time, by ``make netlist-check NETLIST_UNITS=UNIT`` with
