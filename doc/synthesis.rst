@@ -1025,24 +1025,23 @@ only.
 Synthesis results
 ~~~~~~~~~~~~~~~~~
 
-Measured by ``make synth`` with four threads, on the RTL of commit
-``ab8f28f``, which holds the re-pipelined syntax unit. The whole run took
-about four minutes, and the whole coder alone took 143 s of processor time
-and 1.3 GB. Slack is the synthesis estimate of the layout, as for the
+Measured by ``make synth-UNIT`` with two threads, as the first step of each
+unit's layout run on the RTL of commit ``cbcc236``. The whole coder took
+58 s and 1.2 GB. Slack is the synthesis estimate of the layout, as for the
 motion-estimation block.
 
 ==============  ========================  ==========  ==========  =======  ==========  =========
 Unit            Top                       Slack (ps)  Speed (ps)  Cells    Area (um2)  Registers
 ==============  ========================  ==========  ==========  =======  ==========  =========
-cabac           ``alt_cabac_top``                  4         536  168,106      22,870     29,477
-cabac_regs      ``alt_cabac_regs``                58         541      927         143        193
+cabac           ``alt_cabac_top``                  0         537  167,781      22,845     29,479
+cabac_regs      ``alt_cabac_regs``                86         530      950         144        193
 cabac_merge     ``alt_cabac_merge``              591         646      157          24         43
 cabac_pack      ``alt_cabac_pack``                13         849    1,819         254        352
 cabac_bac       ``alt_cabac_bac``                 15                3,013         350        222
 cabac_context   ``alt_cabac_context``             17         587   18,898       2,695      3,690
 cabac_residual  ``alt_cabac_residual``            12       1,078   29,512       4,109      5,965
-cabac_estimate  ``alt_cabac_estimate``            16         732   72,486       9,445     10,484
-cabac_syntax    ``alt_cabac_syntax``               1         723   32,617       4,697      6,887
+cabac_estimate  ``alt_cabac_estimate``             9         732   72,527       9,445     10,484
+cabac_syntax    ``alt_cabac_syntax``               5         690   32,806       4,716      6,893
 cabac_shell     ``alt_cabac_top``, units         222                7,193       1,058      2,000
                 as black boxes
 ==============  ========================  ==========  ==========  =======  ==========  =========
@@ -1056,14 +1055,16 @@ in place.
 ==============  ==========  ==============================================================
 Unit            Slack (ps)  Latest path
 ==============  ==========  ==============================================================
-cabac                  4.2  Low register of the arithmetic coder (``low_q``) to its chunk
+cabac                  0.2  Pending segments of the syntax emitter (``pending``) to its
+                            held item (``held``).
+cabac                  2.5  Header stage of the estimator's residual costing
+                            (``header_s2``) to its last-position cost (``last_cost_s3``).
+cabac                  6.6  Low register of the arithmetic coder (``low_q``) to its chunk
                             valid register (``bc_valid_q``).
-cabac                  9.5  Pending segments of the syntax emitter (``pending``) to
-                            themselves.
-cabac                 11.5  ``out_ready`` through the packer's fill count (``fill_q``).
-cabac_syntax           0.9  Pending segments of the emitter to its held item (``held``).
-cabac_estimate        16.3  Initialization step of the estimator's table (``init_step``)
-                            to its lane states (``lane_state``).
+cabac_syntax           5.3  Read pointer of the item FIFO to the emitter's held item
+                            (``held``).
+cabac_estimate         8.8  Held record (``held_record``) to the residual costing's
+                            first header stage (``header_s1``).
 cabac_bac             15.1  ``context_packet`` through the two-bin range update to
                             ``range_q``.
 cabac_context         17.3  ``context_packet_ready`` to the live context table
@@ -1077,8 +1078,8 @@ The two-bin range update of the arithmetic coder (``alt_cabac_bac_range``)
 starts at the context unit's output register (``out_packet_q``). It reads the
 first bin's LPS row, subtracts and renormalizes, chooses the second bin's row
 by the first bin's outcome, and subtracts and renormalizes again into
-``range_q``. In the whole coder it is not among the four latest paths between
-registers, the last of which has 15.4 ps of slack. Alone, from its input at
+``range_q``. In the whole coder it is not among the three latest paths, the
+last of which has 6.6 ps of slack. Alone, from its input at
 the 625 ps budget, it has 15.1 ps.
 
 Before the re-pipelined syntax unit was merged (RTL of commit ``34baba1``),
