@@ -355,7 +355,9 @@ cabac_wide_picture             one-row P slices of skipped CUs 8,192 wide at CTB
 cabac_error_ctu_address        a CTU record as the first record after each of two resets, where
                                a CU, TU or PU record is due, and after the end of a slice
                                segment, and one with action continue after a slice record, each
-                               reported in ERROR_INFO at its own CTB
+                               reported in ERROR_INFO at its own CTB, and a CU record where a CTU
+                               record is due, reported at the CTB of a CTU record dropped
+                               before it
 cabac_abort_capture            ABORT written in dense I slices of 64x64 with a third of the
                                records accepted and the coder busy, without backpressure and
                                with ``out_ready`` low from 200 cycles before the write to 600

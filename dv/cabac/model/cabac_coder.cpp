@@ -113,14 +113,14 @@ int CoderModel::accept(const Word& word) {
   const int kind = kind_of(word);
   int error = kErrorNone;
 
-  if (state_ == State::kDropping && kind != kKindSlice) return kErrorNone;
-
-  // a CTU record names its own CTB in ERROR_INFO, also where it is not expected
+  // a CTU record names its own CTB in ERROR_INFO, also where it is not expected or dropped
   if (kind == kKindCtu) {
     const CtuRecord ctu = CtuRecord::unpack(word);
     last_ctb_x_ = ctu.ctb_x;
     last_ctb_y_ = ctu.ctb_y;
   }
+
+  if (state_ == State::kDropping && kind != kKindSlice) return kErrorNone;
 
   const bool known = kind >= kKindSlice && kind <= kKindPu;
   if (!known) {

@@ -860,6 +860,15 @@ void test_error_ctu_address(Harness& h) {
              ctu_record(1, 1, false, false, kContinue, kEndNone)};
   expect("CTU record (1,1) where the PU record of CTB (0,0) is due", records, kErrorRecord, 1, 1);
 
+  // a CTU record dropped after an error names the CTB of the next error, a CU record where a CTU
+  // record is due after the slice record that ends the dropping
+  h.send({ctu_record(0, 1, false, true, kContinue, kEndNone)});
+  h.drain();
+  h.write(reg::kIrqStatus, 0x7);
+  expect("CU record after a slice record that follows a dropped CTU record (1,1)",
+         {ctu_record(1, 1, false, true, kContinue, kEndNone), s.pack(), skipped_cu(0, 0, 3)},
+         kErrorRecord, 1, 1);
+
   // the same after a reset in mid-test
   h.assert_reset();
   h.run(5);
